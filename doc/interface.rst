@@ -1,0 +1,1134 @@
+Wateree-SYNP interface specification
+====================================
+
+Wateree-SYNP sits on the receive path of a 100GbE SmartNIC between the MAC
+and the host queue engine. It answers every SYN of a proxied service with a
+SYN-ACK whose sequence number is a SipHash cookie, tags the returning ACK
+whose cookie checks out, and forwards later segments of the connection once
+the host agent has inserted the connection's 12-bit fingerprint into an
+on-chip cuckoo filter. This document is what an integrator, the host agent
+and the testbench rely on. Where it and the RTL disagree, the RTL is wrong.
+
+The design follows the split-proxy scheme of *CuckooGuard: A
+Memory-Efficient SYN Flood Defense Architecture for SmartNICs* (sections 5
+and 6) and the TKEEP-driven realignment of *Packets are Not Pages:
+Flow-Based Addressing Conserves Memory Bandwidth* (section 4.4).
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, at 425 MHz (2.353 ns), and one
+active-low asynchronous reset, ``rst_n``, released synchronously to
+``clk`` by the integrator. Every port is sampled and driven on the rising
+edge of ``clk``.
+
+Ports
+-----
+
+All streams are AXI4-Stream with the usual valid and ready rules: a
+transfer happens in a cycle where ``tvalid`` and ``tready`` are both high,
+and a source never drops ``tvalid`` or changes its payload before the
+transfer. Byte 0 of a frame is ``tdata[7:0]`` of its first beat. No stream
+carries the Ethernet FCS. Beats are packed, so only the last beat of a frame
+may have a partial ``tkeep``, and its kept bytes are contiguous from byte 0.
+
+.. list-table:: Top-level ports of ``wt_synp_top``
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low.
+   * - ``mac_rx_tvalid``
+     - in
+     - 1
+     - MAC receive beat valid. There is no ``tready``. A frame's beats are
+       contiguous.
+   * - ``mac_rx_tdata``
+     - in
+     - 512
+     - Receive data.
+   * - ``mac_rx_tkeep``
+     - in
+     - 64
+     - Byte enables.
+   * - ``mac_rx_tlast``
+     - in
+     - 1
+     - Last beat of the frame.
+   * - ``mac_rx_tuser``
+     - in
+     - 1
+     - MAC error for the frame, valid on the TLAST beat.
+   * - ``host_rx_tvalid``, ``host_rx_tready``
+     - out, in
+     - 1, 1
+     - Forwarded frames toward the host queue engine.
+   * - ``host_rx_tdata``, ``host_rx_tkeep``, ``host_rx_tlast``
+     - out
+     - 512, 64, 1
+     - Forwarded frame data.
+   * - ``host_rx_tuser``
+     - out
+     - 141
+     - Host metadata, valid on the TLAST beat and zero on other beats.
+   * - ``host_tx_tvalid``, ``host_tx_tready``
+     - in, out
+     - 1, 1
+     - Host traffic toward the wire. It may pause inside a frame.
+   * - ``host_tx_tdata``, ``host_tx_tkeep``, ``host_tx_tlast``
+     - in
+     - 512, 64, 1
+     - Host transmit data, passed to MAC TX unchanged.
+   * - ``mac_tx_tvalid``, ``mac_tx_tready``
+     - out, in
+     - 1, 1
+     - Transmit toward the MAC, host frames and SYN-ACKs.
+   * - ``mac_tx_tdata``, ``mac_tx_tkeep``, ``mac_tx_tlast``
+     - out
+     - 512, 64, 1
+     - Transmit data.
+   * - ``cmd_tvalid``, ``cmd_tready``, ``cmd_tdata``
+     - in, out, in
+     - 1, 1, 64
+     - Host commands, one per beat.
+   * - ``cpl_tvalid``, ``cpl_tready``, ``cpl_tdata``
+     - out, in, out
+     - 1, 1, 64
+     - Completions, one per command, in command order.
+   * - ``s_axil_awvalid``, ``s_axil_awready``, ``s_axil_awaddr``
+     - in, out, in
+     - 1, 1, 12
+     - Register write address.
+   * - ``s_axil_wvalid``, ``s_axil_wready``, ``s_axil_wdata``, ``s_axil_wstrb``
+     - in, out, in, in
+     - 1, 1, 32, 4
+     - Register write data.
+   * - ``s_axil_bvalid``, ``s_axil_bready``, ``s_axil_bresp``
+     - out, in, out
+     - 1, 1, 2
+     - Write response, OKAY (0) or SLVERR (2).
+   * - ``s_axil_arvalid``, ``s_axil_arready``, ``s_axil_araddr``
+     - in, out, in
+     - 1, 1, 12
+     - Register read address.
+   * - ``s_axil_rvalid``, ``s_axil_rready``, ``s_axil_rdata``, ``s_axil_rresp``
+     - out, in, out, out
+     - 1, 1, 32, 2
+     - Read data and response.
+
+Normal operation
+----------------
+
+Every beat from MAC RX is written into a delay line and leaves it a fixed
+number of cycles later. While the frame's first beats travel, the parser
+extracts its headers, the flow hasher computes the flow digest, the filter
+is looked up with the digest's bucket index and fingerprint, the cookie
+engine makes or checks a cookie, and the policy table says what the
+destination service wants. The verdict for the frame is ready when its
+first beat leaves the delay line, and the frame is then forwarded to the
+host, turned into a SYN-ACK, or dropped.
+
+Forwarding latency
+~~~~~~~~~~~~~~~~~~
+
+A beat accepted on MAC RX in cycle *k* appears on Host RX in cycle
+*k* + D, where D = 64, whenever ``host_rx_tready`` has been high since the
+frame's first beat reached the host FIFO. D is the same for every beat and
+every frame length. ``make test`` measures it in the latency test.
+
+Frame boundaries on MAC RX
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A valid beat starts a frame when the previous cycle was idle or carried a
+TLAST beat, and the block was out of reset in that previous cycle. The beat
+in the first cycle after reset therefore never starts a frame, because the
+block cannot tell it from the tail of a frame that began during reset. Beats
+that do not belong to an accepted frame are discarded up to and including
+the next TLAST and are not counted. Every accepted frame is counted in
+``RX_FRAMES`` and ends in exactly one disposition: forwarded, answered or
+dropped.
+
+Parsing
+~~~~~~~
+
+The parser sees the first two beats of a frame (128 bytes). It decodes
+Ethernet with zero, one or two VLAN tags (TPID 0x8100 or 0x88A8), then IPv4
+(EtherType 0x0800) or IPv6 (0x86DD). Any other EtherType is not IP.
+
+.. list-table:: Layer 3 cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Result
+   * - IPv4, IHL 5, not a fragment, protocol 6
+     - TCP. The TCP header starts at byte 34, 38 or 42.
+   * - IPv6, next header 6
+     - TCP. The TCP header starts at byte 54, 58 or 62.
+   * - IPv4, protocol 6, IHL above 5, or MF set, or fragment offset nonzero
+     - Exception. IPv4 options set ``exc_ip4_options``, a fragment sets
+       ``exc_fragment``.
+   * - IPv6, next header 0, 43, 44, 50, 51, 60, 135, 139, 140, 253 or 254
+     - Exception with ``exc_ip6_ext``. The chain is not walked.
+   * - Any other IPv4 protocol or IPv6 next header
+     - Not TCP.
+   * - IPv4 with IHL below 5 or version field not 4 (IPv6: not 6)
+     - Not TCP.
+
+A frame is *possibly a SYN* when it is an exception and either (a) it is an
+IPv4 frame with options or a first fragment (offset zero) whose TCP flags,
+read at the true TCP offset (at most byte 82), have SYN set, or (b) it has
+an IPv6 extension header. A later IPv4 fragment carries no TCP header and is
+never possibly a SYN. An exception frame's ports are read at the true offset
+where they lie inside the first 128 bytes (IPv4 options, first fragments);
+otherwise they are unknown.
+
+A TCP frame is *malformed* when its data offset is below 5, when the TCP
+header (data offset times 4 bytes) runs past the frame's last byte or past
+the IP length, or when its options are malformed. Options are parsed over
+the whole header (up to 40 option bytes): EOL (0) ends the list, NOP (1) is
+one byte, and every other kind has a length byte. A length below 2, or an
+option running past the header, is malformed. MSS (2, length 4), window
+scale (3, length 3), SACK-permitted (4, length 2) and timestamps (8, length
+10) are recorded with the value and byte offset of their first occurrence. A
+known kind with any other length is malformed. Other kinds are unknown and
+skipped by their length.
+
+Checksums
+~~~~~~~~~
+
+The IPv4 header checksum is checked over IHL times 4 bytes on every IPv4
+frame. The TCP checksum is checked on every TCP frame that is not an
+exception, over the pseudo-header and the TCP segment whose length comes
+from the IP header (total length minus IHL times 4, or the IPv6 payload
+length). TKEEP bounds the sum, so Ethernet padding is never added. A frame
+shorter than its IP length fails the TCP checksum. Checksum results and the
+MAC error are known when the TLAST beat arrives, so they never change a
+verdict. They are reported in the host metadata, counted, and an answered
+SYN with any of the three errors has its SYN-ACK discarded.
+
+Flow message and digest
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The flow message is 36 bytes in network byte order: source address (16),
+destination address (16), source port (2) and destination port (2). An IPv4
+address is written as the IPv4-mapped IPv6 address ``::ffff:a.b.c.d``. The
+message is the one the client's packets carry, so a SYN, its ACK and later
+segments of one connection give the same message.
+
+The digest is SipHash-2-4 of the message under the 128-bit flow key, as the
+64-bit value that SipHash defines. Key bytes 0 to 15 are the bytes
+``FLOW_KEY0[7:0]``, ``FLOW_KEY0[15:8]`` and so on up to
+``FLOW_KEY3[31:24]``, which is the byte string OpenSSL's ``SIPHASH`` MAC
+takes as its key. The 8-byte output of OpenSSL's MAC is the digest in
+little-endian byte order.
+
+Bucket index, fingerprint and bucket pair
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Rule
+   * - Primary index *i1*
+     - ``digest[15:0]``
+   * - Fingerprint *fp*
+     - ``digest[27:16]``, replaced by 1 when zero, because 0 marks an
+       empty slot
+   * - H(fp)
+     - bits 31 to 17 of ``(fp * 0x9E3779B1) mod 2^32``, a 15-bit value
+   * - Alternate index *i2*
+     - ``i1 ^ {1, H(fp)}``, so bit 15 (the bank group) always differs
+   * - Bucket pair
+     - the set {*i1*, *i2*}. The rule is symmetric, so either member
+       gives the other.
+
+For example, fp = 1 gives H(fp) = 0x4F1B, and index 0x1234 pairs with
+0xDD2F. Two flows *share a bucket pair and fingerprint* when their
+fingerprints are equal and their primary indexes are equal or are each
+other's alternate.
+
+Cookie
+~~~~~~
+
+.. list-table:: Cookie, 32 bits, sent as the SYN-ACK's sequence number
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 31:10
+     - MAC, bits 63 to 42 of SipHash-2-4 under the cookie key
+   * - 9
+     - parity of the epoch that made the cookie
+   * - 8:6
+     - MSS table index
+   * - 5:2
+     - client's window-scale shift, capped at 14, or 15 when it sent none
+   * - 1
+     - client sent SACK-permitted
+   * - 0
+     - client sent timestamps
+
+Bits 9:0 are the *option field*. The MAC input is 15 bytes: the digest (8
+bytes, little-endian), the client ISN (4 bytes, little-endian), the epoch (1
+byte, values 0 to 31) and the option field (2 bytes, little-endian). The key
+bytes follow the flow key's rule with ``COOKIE_KEY0`` to ``COOKIE_KEY3``.
+
+For a SYN, the ISN is the SYN's sequence number, the epoch is the current
+one, and the MSS index is that of the largest entry of the current MSS table
+not above the client's MSS (the lowest such index on a tie), or 0 when the
+client sent no MSS or every entry is larger.
+
+For an ACK, the cookie is ``ack - 1`` and the ISN is ``seq - 1``, both
+modulo 2^32. When the cookie's parity equals the current epoch's parity, the
+ACK is checked against the current epoch, key and MSS table, and otherwise
+against the previous epoch (current minus 1, modulo 32) with the previous key
+and MSS table. The cookie is valid when the recomputed MAC equals bits
+31:10. The decoded MSS is the entry of the selected table at bits 8:6.
+
+Epoch and key versions
+~~~~~~~~~~~~~~~~~~~~~~
+
+A prescaler counts ``EPOCH_PRESCALE`` + 1 cycles per tick. The timestamp
+counter (the SYN-ACK's TSval) advances by one every tick. The 5-bit epoch
+advances every ``EPOCH_LENGTH`` ticks (0 counts as 1). At each rollover the
+previous key and MSS table take the values of the current ones, and the
+current ones take the shadow copies if a commit armed them, in the same
+cycle as the epoch advances. An ACK answering a SYN-ACK of the previous
+epoch is therefore checked with the key that made the cookie. An ACK two
+epochs late fails. After reset both key versions are zero and both MSS
+tables hold the reset table of the register map.
+
+Policy table
+~~~~~~~~~~~~
+
+The policy table has 16 entries and a default entry. A TCP or exception
+frame is matched against the valid entries: the IP version must equal the
+entry's, the destination address must equal the entry's address in the
+first *prefix length* bits (IPv4 entries compare the IPv4 address with the
+address in ``ADDR3`` and a prefix length capped at 32, IPv6 entries use all
+four words capped at 128), and the destination port must equal the entry's
+port unless the entry has *any port* set or the frame's ports are unknown.
+The lowest matching index wins. With no match, the default entry (index 16)
+applies. Frames that are neither TCP nor exceptions are not matched and
+report policy index 31.
+
+.. list-table:: Modes
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Mode
+     - Behaviour
+   * - Off (0)
+     - Everything is forwarded as PASS.
+   * - Monitor (1)
+     - Everything is forwarded as MONITOR. The metadata reports what
+       always-proxy mode would have done, and the monitor counters count it.
+       No state changes.
+   * - Always proxy (2)
+     - The proxy is engaged.
+   * - Threshold (3)
+     - The proxy is engaged while the rate meter says so. While it is
+       not, the entry is *idle*.
+
+Each entry and the default have a rate meter that counts matching TCP
+frames with SYN set and ACK, RST and FIN clear, that are not exceptions.
+The rate window is ``RATE_WINDOW`` cycles, common to all meters. An entry
+engages in the cycle its count in the current window exceeds its
+``RATE_HIGH``, and at the end of a window whose count is at or below its
+``RATE_LOW`` it disengages. A frame sees the meter as it was before its own
+SYN is counted. When an entry engages, a grace period of ``GRACE_CYCLES``
+cycles starts for it (0 means none). Meter state belongs to the entry index
+and survives a policy commit. The host agent must insert connections that
+were established while a threshold entry was idle, or their segments are
+dropped once it engages.
+
+Classification
+~~~~~~~~~~~~~~
+
+Rows are taken in order and the first that applies decides. *Engaged*
+means always-proxy, or threshold mode with the meter engaged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 18 18
+
+   * - Frame
+     - Engaged
+     - Idle
+     - Off
+   * - Not TCP and not an exception
+     - PASS
+     - PASS
+     - PASS
+   * - Exception, not possibly a SYN
+     - EXCEPTION
+     - PASS
+     - PASS
+   * - Exception, possibly a SYN
+     - drop (exception SYN)
+     - PASS
+     - PASS
+   * - Malformed TCP
+     - drop (malformed)
+     - PASS
+     - PASS
+   * - SYN with ACK, RST and FIN clear
+     - answer
+     - PASS
+     - PASS
+   * - Any other SYN
+     - drop (SYN flags)
+     - PASS
+     - PASS
+   * - Filter hit
+     - HIT
+     - HIT
+     - PASS
+   * - Pending-table hit
+     - PENDING
+     - PENDING
+     - PASS
+   * - ACK set, RST clear, cookie valid
+     - TAGGED
+     - TAGGED
+     - PASS
+   * - Inside the entry's grace period
+     - GRACE
+     - PASS
+     - PASS
+   * - Anything else
+     - drop (no cookie)
+     - PASS
+     - PASS
+
+Monitor mode forwards every frame as MONITOR and puts the engaged column's
+result in the metadata's monitor fields. The idle column keeps HIT, PENDING
+and TAGGED so that an ACK answering a SYN-ACK sent just before the entry
+disengaged still reaches the host agent as TAGGED, with a pending entry.
+
+An answered SYN whose SYN-ACK finds the builder queue full is a transmit
+drop. A TAGGED frame writes a pending-table entry. The cookie check result
+is reported in the metadata's ``cookie_valid`` bit for every TCP frame with
+ACK set and SYN and RST clear, whatever its class, so the host agent learns
+of a valid handshake even when the flow already hits the filter.
+
+Pending table
+~~~~~~~~~~~~~
+
+The pending table covers the gap between a tagged ACK and the host agent's
+insert. It has 32 entries of bucket pair and fingerprint. A TAGGED frame
+writes an entry at the verdict stage, and a frame at the verdict stage one
+cycle later already sees it. A frame hits when an entry shares its bucket
+pair and fingerprint. An entry is removed:
+
+* ``PENDING_AGE`` cycles after it was written,
+* 32 cycles after a successful insert of the same bucket pair and
+  fingerprint writes the filter, so that a segment whose filter read came
+  just before that write still finds the entry at its verdict,
+* when a flush completes, or
+* when 32 newer entries have been written, because a new entry always
+  takes the place of the oldest one written.
+
+A TAGGED frame whose entry already exists writes a new entry and removes
+the old one, which renews its age.
+
+Host metadata
+~~~~~~~~~~~~~
+
+.. list-table:: ``host_rx_tuser`` on the TLAST beat
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - cut
+     - The frame was cut at ``MAX_FRAME_LEN``.
+   * - 1
+     - mac_error
+     - MAC RX reported an error on the frame.
+   * - 2
+     - tcp_csum_bad
+     - TCP checksum checked and wrong.
+   * - 3
+     - ip_csum_bad
+     - IPv4 header checksum checked and wrong.
+   * - 19:4
+     - mss
+     - MSS decoded from the ACK's cookie with the selected table.
+   * - 29:20
+     - option_field
+     - Bits 9:0 of ``ack - 1``.
+   * - 30
+     - cookie_valid
+     - ACK set, SYN and RST clear, and the cookie checked out.
+   * - 42:31
+     - fp
+     - Fingerprint.
+   * - 58:43
+     - index
+     - Primary bucket index.
+   * - 122:59
+     - digest
+     - Flow digest.
+   * - 127:123
+     - policy_index
+     - Matching entry, 16 for the default, 31 when not matched.
+   * - 130:128
+     - monitor_drop
+     - Monitor mode: drop reason the proxy would have given.
+   * - 134:131
+     - monitor_class
+     - Monitor mode: class the proxy would have given.
+   * - 136:135
+     - monitor_action
+     - Monitor mode: 0 forward, 1 answer, 2 drop.
+   * - 140:137
+     - class
+     - 0 PASS, 1 EXCEPTION, 2 HIT, 3 PENDING, 4 TAGGED, 5 GRACE, 6 MONITOR.
+
+Digest, index, fingerprint, mss and option_field are meaningful for TCP
+frames that are not exceptions, and their value is not specified otherwise.
+Drop reasons are 1 exception SYN, 2 malformed, 3 SYN flags, 4 no cookie.
+
+Host output FIFO
+~~~~~~~~~~~~~~~~
+
+Forwarded frames pass through a 256-beat host FIFO. A frame is admitted at
+its first beat only when the FIFO has room for ``MAX_FRAME_LEN`` bytes in
+whole beats. Otherwise the whole frame is dropped and counted in
+``HOST_DROP``. An admitted frame longer than ``MAX_FRAME_LEN`` bytes is cut
+to exactly that many bytes: the beat holding the last kept byte carries
+TLAST and a ``tkeep`` ending at that byte, the metadata's cut bit is set,
+and ``HOST_CUT`` counts it. The forwarded-frame counters count admitted
+frames by class.
+
+SYN-ACK
+~~~~~~~
+
+The SYN-ACK is the SYN rewritten in place and cut after its TCP header:
+
+* Ethernet destination and source swapped, VLAN tags and EtherType kept.
+* IPv4: addresses swapped, TTL set to ``TTL``, total length set to 20 plus
+  the TCP header length, header checksum updated. Other fields are kept.
+* IPv6: addresses swapped, hop limit set to ``HOP_LIMIT``, payload length
+  set to the TCP header length. Other fields are kept.
+* TCP: ports swapped, sequence number the cookie, acknowledgment number the
+  client's ISN plus 1, flags SYN and ACK only (0x12, reserved bits clear),
+  window ``WINDOW``, urgent pointer 0, data offset kept.
+* Options in place: the MSS value becomes ``ADV_MSS``, the window-scale
+  shift becomes ``ADV_WSCALE``, SACK-permitted is kept, TSval becomes the
+  timestamp counter and TSecr the client's TSval. Bytes of unknown options
+  become NOP (1). NOP, EOL and the bytes after EOL are kept.
+* The TCP checksum is correct for the new segment.
+* A frame shorter than 60 bytes is padded with zero bytes to 60.
+
+A SYN-ACK leaves only after its SYN's TLAST has arrived with no checksum or
+MAC error. Otherwise it is discarded and counted in ``DROP_BAD_SYN``. The
+builder queue holds 32 SYN-ACKs, and a SYN that finds it full is counted in
+``SYNACK_TX_DROP``, never as a receive drop.
+
+Transmit arbitration
+~~~~~~~~~~~~~~~~~~~~
+
+MAC TX carries whole frames from Host TX and from the SYN-ACK queue, never
+interleaving their beats, with no idle cycle between frames while a frame
+is ready. When both have a frame ready at a frame boundary, the queue is
+granted while fewer than ``ARB_WEIGHT`` SYN-ACKs (0 counts as 1) have been
+sent since the last host frame, and Host TX otherwise. A source alone is
+always granted. Host TX frames are passed unchanged.
+
+Commands and completions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Command, ``cmd_tdata``
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 63:60
+     - opcode: 0 nop, 1 insert, 2 delete, 3 flush
+   * - 59:48
+     - zero
+   * - 47:32
+     - tag, returned in the completion
+   * - 31:28
+     - zero
+   * - 27:16
+     - fingerprint (insert and delete)
+   * - 15:0
+     - bucket index, either member of the pair (insert and delete)
+
+The layout puts index and fingerprint where the digest has them, so the
+host agent can send ``digest[27:0]`` with a zero fingerprint field replaced
+by 1.
+
+.. list-table:: Completion, ``cpl_tdata``
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - 63:60
+     - opcode, as received
+   * - 59:56
+     - status: 0 done, 1 full, 2 not found, 3 bad command
+   * - 55:48
+     - zero
+   * - 47:32
+     - tag
+   * - 31:28
+     - zero
+   * - 27:0
+     - command bits 27:0, as received
+
+.. list-table:: Command results
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Command
+     - Result
+   * - insert
+     - Stores one more copy of the fingerprint in its bucket pair and
+       completes done. When both buckets and the stash are full it fails
+       with status full and changes nothing.
+   * - delete
+     - Removes one copy sharing bucket pair and fingerprint from the
+       buckets, the stash or the victim register and completes done, or
+       completes not found.
+   * - flush
+     - Empties the filter, the stash, the victim register and the pending
+       table, then completes done.
+   * - nop
+     - Completes done.
+   * - other
+     - An opcode above 3, a fingerprint of 0 in an insert or delete, or
+       bits 59:48 or 31:28 not zero, completes bad command with no effect.
+
+Two live connections can share a bucket pair and fingerprint, so the filter
+keeps duplicates and each delete removes one. Commands execute and complete
+in order, as if one at a time. ``cmd_tready`` is low while the command FIFO
+(16 entries) is full.
+
+Filter behaviour seen from outside
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A non-SYN TCP frame hits the filter when the filter holds a fingerprint
+sharing its bucket pair and fingerprint. With no relocation ever exposing a
+hole, the filter has no false negative: a flow whose insert completed done
+and that has not been deleted or flushed always hits. A hit is legal only
+when such a live flow exists. The false-positive rate is that of a 12-bit
+fingerprint over eight slots, about 8 x occupancy / 4095.
+
+An insert that finds both buckets full moves an old fingerprint (the victim)
+out to make room and continues as a relocation chain of at most 32 moves in
+the background, parking the last victim in a 16-entry stash if it finds no
+free slot. One chain runs at a time. An insert that finds both buckets full
+while a chain runs waits for it, and no later command executes until the
+waiting insert has written its fingerprint or failed. When a chain ends with
+an insert waiting, the insert runs before any stash drain. A stash entry is
+drained by a new chain when no command waits, or ahead of waiting commands
+once the stash holds 8 entries, except that a waiting insert is never passed.
+
+After reset the filter runs a flush, during which lookups miss and commands
+wait in the command FIFO. ``STATUS.FLUSH_BUSY`` shows it.
+
+State per connection
+~~~~~~~~~~~~~~~~~~~~
+
+State is counted as the bits the design stores per tracked connection:
+65,536 buckets of four 12-bit slots (3,145,728 bits), the stash (16 entries
+of 16-bit index and 12-bit fingerprint), the victim register (index and
+fingerprint) and the pending table (32 entries of index and fingerprint),
+divided by the connections held. At 95% occupancy (249,037 connections)
+that is 12.64 bits. The SRAM tiles installed for the filter hold 48 tiles of
+2048 x 39 bits, about 15.4 bits per connection at the same occupancy; the
+difference is tile width that a 96-bit word cannot use.
+
+Registers
+---------
+
+Registers are 32 bits at 4-byte aligned addresses on AXI4-Lite. Write
+address and write data may arrive in either order or together. A write
+takes effect when both have arrived, and its response follows. Reads and
+writes proceed independently, and back-to-back transfers are accepted at one
+per two cycles or better. A byte with its ``wstrb`` bit low is not written.
+An access to an unmapped address, a write to a read-only register or a
+refused commit returns SLVERR and changes nothing; an unmapped read returns
+zero. Keys read as zero.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 22 6 14 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - ID
+     - RO
+     - 0x57545350
+     - Block identifier.
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - Interface version 1.0.
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - [0] FLUSH_BUSY, [1] cookie key armed, [2] MSS table armed.
+   * - 0x00C
+     - EPOCH
+     - RO
+     - 0
+     - [4:0] current epoch.
+   * - 0x010
+     - TIMESTAMP
+     - RO
+     - 0
+     - Timestamp counter.
+   * - 0x020 to 0x02C
+     - FLOW_KEY0 to 3
+     - WO
+     - 0
+     - Flow key shadow, key bytes 0 to 15.
+   * - 0x030
+     - FLOW_KEY_COMMIT
+     - WO
+     - 
+     - Any write makes the shadow flow key current and places a flush in
+       the command order. Refused with SLVERR while the default entry or
+       any valid active entry is in mode always-proxy or threshold.
+   * - 0x040 to 0x04C
+     - COOKIE_KEY0 to 3
+     - WO
+     - 0
+     - Cookie key shadow.
+   * - 0x050
+     - KEY_COMMIT
+     - WO
+     - 
+     - [0] arms the cookie key shadow, [1] arms the MSS table shadow, for
+       the next epoch rollover.
+   * - 0x060 to 0x07C
+     - MSS0 to 7
+     - RW
+     - 536, 1220, 1300, 1360, 1400, 1440, 1452, 1460
+     - [15:0] MSS table shadow, read back from the shadow.
+   * - 0x080
+     - EPOCH_PRESCALE
+     - RW
+     - 424,999
+     - Cycles per tick minus 1.
+   * - 0x084
+     - EPOCH_LENGTH
+     - RW
+     - 60,000
+     - Ticks per epoch.
+   * - 0x088
+     - RATE_WINDOW
+     - RW
+     - 425,000
+     - Rate window in cycles (0 counts as 1).
+   * - 0x08C
+     - GRACE_CYCLES
+     - RW
+     - 0
+     - Grace period after an entry engages.
+   * - 0x090
+     - TTL
+     - RW
+     - 0x4040
+     - [7:0] IPv4 TTL, [15:8] IPv6 hop limit of SYN-ACKs.
+   * - 0x094
+     - WINDOW
+     - RW
+     - 0x7FFFF
+     - [15:0] window, [19:16] ADV_WSCALE of SYN-ACKs.
+   * - 0x098
+     - ADV_MSS
+     - RW
+     - 1460
+     - [15:0] MSS of SYN-ACKs.
+   * - 0x09C
+     - MAX_FRAME_LEN
+     - RW
+     - 1522
+     - [14:0] bytes, values below 64 act as 64 and above 16,384 as
+       16,384.
+   * - 0x0A0
+     - ARB_WEIGHT
+     - RW
+     - 4
+     - [7:0] SYN-ACKs per host frame.
+   * - 0x0A4
+     - PENDING_AGE
+     - RW
+     - 425,000
+     - Pending-entry lifetime in cycles.
+   * - 0x100
+     - POLICY_COMMIT
+     - WO
+     - 
+     - Any write copies the staged policy entries and default to the active
+       table in one cycle.
+   * - 0x110
+     - DEFAULT_MODE
+     - RW
+     - 0
+     - [1:0] staged default mode.
+   * - 0x114
+     - DEFAULT_RATE_HIGH
+     - RW
+     - 0xFFFFFFFF
+     - Staged default high threshold.
+   * - 0x118
+     - DEFAULT_RATE_LOW
+     - RW
+     - 0
+     - Staged default low threshold.
+   * - 0x200 + 32n
+     - POLICY_ADDR0 (n)
+     - RW
+     - 0
+     - Address bits 127:96 of entry n (0 to 15), staged.
+   * - 0x204 + 32n
+     - POLICY_ADDR1 (n)
+     - RW
+     - 0
+     - Address bits 95:64.
+   * - 0x208 + 32n
+     - POLICY_ADDR2 (n)
+     - RW
+     - 0
+     - Address bits 63:32.
+   * - 0x20C + 32n
+     - POLICY_ADDR3 (n)
+     - RW
+     - 0
+     - Address bits 31:0, the IPv4 address for IPv4 entries.
+   * - 0x210 + 32n
+     - POLICY_MATCH (n)
+     - RW
+     - 0
+     - [7:0] prefix length, [8] IPv6, [9] any port, [10] valid, [31:16]
+       port.
+   * - 0x214 + 32n
+     - POLICY_MODE (n)
+     - RW
+     - 0
+     - [1:0] mode.
+   * - 0x218 + 32n
+     - POLICY_RATE_HIGH (n)
+     - RW
+     - 0xFFFFFFFF
+     - High threshold, SYNs per window.
+   * - 0x21C + 32n
+     - POLICY_RATE_LOW (n)
+     - RW
+     - 0
+     - Low threshold.
+   * - 0x400 + 8k
+     - COUNTER_LO (k)
+     - RO
+     - 0
+     - Bits 31:0 of counter k. The read also captures bits 63:32.
+   * - 0x404 + 8k
+     - COUNTER_HI (k)
+     - RO
+     - 0
+     - Bits 63:32 captured by the last read of any COUNTER_LO.
+   * - 0x600
+     - STASH_COUNT
+     - RO
+     - 0
+     - Fingerprints in the stash.
+   * - 0x604
+     - FILTER_COUNT
+     - RO
+     - 0
+     - Fingerprints held in buckets, stash and victim register.
+
+Policy entry registers and the default registers are staging copies.
+Reading them returns the staged value.
+
+.. list-table:: Counters, 64 bits, cleared by reset only
+   :header-rows: 1
+   :widths: 6 24 70
+
+   * - k
+     - Name
+     - Counts
+   * - 0
+     - RX_FRAMES
+     - Frames accepted on MAC RX.
+   * - 1
+     - FWD_PASS
+     - Frames admitted to the host FIFO as PASS.
+   * - 2
+     - FWD_EXCEPTION
+     - The same, EXCEPTION.
+   * - 3
+     - FWD_HIT
+     - The same, HIT.
+   * - 4
+     - FWD_PENDING
+     - The same, PENDING.
+   * - 5
+     - FWD_TAGGED
+     - The same, TAGGED.
+   * - 6
+     - FWD_GRACE
+     - The same, GRACE.
+   * - 7
+     - FWD_MONITOR
+     - The same, MONITOR.
+   * - 8
+     - SYNACK_SENT
+     - SYN-ACKs sent on MAC TX.
+   * - 9
+     - SYNACK_TX_DROP
+     - SYNs to answer that found the builder queue full.
+   * - 10
+     - DROP_EXC_SYN
+     - Exception frames dropped as possible SYNs.
+   * - 11
+     - DROP_MALFORMED
+     - Malformed TCP frames dropped.
+   * - 12
+     - DROP_SYN_FLAGS
+     - SYNs with ACK, RST or FIN dropped.
+   * - 13
+     - DROP_NO_COOKIE
+     - Non-SYN misses dropped.
+   * - 14
+     - DROP_BAD_SYN
+     - SYN-ACKs discarded for a checksum or MAC error on their SYN.
+   * - 15
+     - IP_CSUM_ERRORS
+     - Received frames with a bad IPv4 header checksum.
+   * - 16
+     - TCP_CSUM_ERRORS
+     - Received frames with a bad TCP checksum.
+   * - 17
+     - MAC_ERRORS
+     - Received frames with a MAC error.
+   * - 18
+     - COOKIE_VALID
+     - Frames of a mode other than off that reach the filter-hit row with
+       ACK set, SYN and RST clear, and a valid cookie.
+   * - 19
+     - COOKIE_INVALID
+     - The same with an invalid cookie.
+   * - 20
+     - FILTER_HITS
+     - Frames of a mode other than off that reach the filter-hit row and
+       hit.
+   * - 21
+     - INSERTS_DONE
+     - Inserts completed done.
+   * - 22
+     - INSERTS_FAILED
+     - Inserts completed full.
+   * - 23
+     - DELETES_DONE
+     - Deletes completed done.
+   * - 24
+     - DELETES_NOT_FOUND
+     - Deletes completed not found.
+   * - 25
+     - HOST_CUT
+     - Frames cut at ``MAX_FRAME_LEN``.
+   * - 26
+     - HOST_DROP
+     - Frames dropped at a full host FIFO.
+   * - 27
+     - MON_WOULD_ANSWER
+     - Monitor-mode frames the proxy would have answered.
+   * - 28
+     - MON_WOULD_DROP
+     - Monitor-mode frames the proxy would have dropped.
+
+Once the block is idle, frames are conserved as
+
+  RX_FRAMES = FWD_* (sum) + HOST_DROP + SYNACK_SENT + SYNACK_TX_DROP +
+  DROP_EXC_SYN + DROP_MALFORMED + DROP_SYN_FLAGS + DROP_NO_COOKIE +
+  DROP_BAD_SYN.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - Lookup and insert of the same flow
+     - A command takes effect for lookups at one cycle between its
+       acceptance on the command port and its completion. A lookup before
+       it misses the filter, a lookup after it hits. Which side a lookup in
+       that interval falls on is free. The bank read of a lookup and the
+       bank write of a command never share a cycle on one bank.
+   * - Lookup and delete of the same flow
+     - The same: a hit before, a miss after.
+   * - Lookup and relocation
+     - Never a miss for a live flow. A moving fingerprint is in exactly one
+       of a bank, the stash or the victim register at every clock edge, and
+       a lookup samples stash and victim register in the cycle of its bank
+       reads.
+   * - Lookup and flush
+     - Each bucket is seen before or after it is cleared until the flush
+       completes. After the completion every lookup misses.
+   * - Segment at its verdict and the insert of its flow
+     - A segment that missed the filter still finds the pending entry,
+       because the entry outlives the insert's write by 32 cycles.
+   * - Insert and delete of the same flow
+     - In command order. A delete that arrives while the same flow's
+       insert is still relocating removes the copy wherever it is, from a
+       bucket, the stash or the victim register. Removing the victim ends
+       the chain.
+   * - Commands among themselves
+     - In order, as if one at a time. A flush is a barrier: it ends any
+       chain, waits for the steps in flight, clears everything, completes,
+       and only then lets the next command start.
+   * - Flow-key commit and commands
+     - The flush it places runs after the commands accepted before the
+       commit's write response and before any accepted later. It has no
+       completion.
+   * - Flow-key commit and packets
+     - Each frame's digest uses the key current when its header record
+       enters the flow hasher. The key changes between two frames.
+   * - Cookie key or MSS commit and packets
+     - Takes effect at the next rollover. Each frame samples epoch, keys
+       and MSS tables once, when its cookie operation starts.
+   * - Policy commit and packets
+     - Each frame samples the whole active table once, so it never sees
+       half an entry.
+   * - Counter read and increment
+     - A COUNTER_LO read returns the value at the read cycle and captures
+       the high word of the same value.
+   * - Host TX and SYN-ACKs
+     - Frame-level arbitration by the rule above. The order between the two
+       sources is otherwise free.
+
+Reset
+-----
+
+.. list-table:: Reset behaviour of each port
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Port
+     - Behaviour
+   * - MAC RX
+     - Beats are ignored in reset. The frame-boundary rule above applies
+       after reset.
+   * - Host RX
+     - ``tvalid`` goes low at reset. A frame open at that moment is cut
+       without TLAST.
+   * - Host TX
+     - ``tready`` is low in reset. After reset the input accepts and
+       discards beats up to and including its first TLAST, and a frame
+       starting in the first cycle after reset is discarded in this way.
+   * - MAC TX
+     - ``tvalid`` goes low at reset. A frame open at that moment is cut
+       without TLAST.
+   * - Command
+     - ``tready`` is low in reset. Commands are accepted into the FIFO
+       after reset and execute once the reset flush has ended.
+   * - Completion
+     - ``tvalid`` is low in reset. Completions of commands not yet
+       returned are lost.
+   * - AXI4-Lite
+     - No channel is ready in reset. Every register returns to its reset
+       value, and an access in the first cycle after reset is served.
+
+RAM contents are not trusted after reset. The filter is flushed, and the
+delay line, FIFOs and queues restart empty. The whole block shares one
+reset, so no unit is reset alone.
+
+Unit interfaces
+---------------
+
+Inside the block, units exchange the records of ``wt_synp_pkg`` with a
+valid bit beside each. Times are cycles after the frame's first beat on MAC
+RX. Every receive-path unit has a fixed latency and accepts one record
+every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 12 36
+
+   * - From, to
+     - Record
+     - Cycle
+     - Notes
+   * - parser, delay line
+     - ``wt_beat_t`` and start of frame
+     - 1
+     - Accepted beats only.
+   * - parser, hasher, policy, verdict
+     - ``wt_hdr_t``
+     - 6
+     - One per accepted frame.
+   * - parser, verdict
+     - ``wt_opt_t``
+     - 16
+     - One per accepted frame.
+   * - parser, delay line
+     - ``wt_frame_status_t``
+     - TLAST + 6
+     - One per accepted frame.
+   * - policy, verdict
+     - ``wt_policy_rsp_t``
+     - 10
+     -
+   * - hasher, verdict
+     - digest
+     - 36
+     -
+   * - verdict, filter
+     - ``wt_lookup_req_t``
+     - 36
+     - Filter answers ``wt_lookup_rsp_t`` at 44.
+   * - verdict, cookie
+     - ``wt_cookie_req_t``
+     - 36
+     - Cookie engine answers ``wt_cookie_rsp_t`` at 56.
+   * - verdict, steering
+     - ``wt_decision_t``
+     - 58
+     -
+   * - steering, host unit and builder
+     - beats with decision and status
+     - 60
+     - The host unit adds D - 60 cycles.
+   * - host unit, filter
+     - ``wt_cmd_t``
+     - 
+     - Valid and ready. Completions ``wt_cpl_t`` return in order.
+   * - filter, verdict
+     - ``wt_insert_ev_t``, flush done
+     - 
+     - Pending-table clears.
