@@ -145,9 +145,7 @@ package wt_synp_pkg;
   localparam int unsigned TCP_FIN = 0;
   localparam int unsigned TCP_SYN = 1;
   localparam int unsigned TCP_RST = 2;
-  localparam int unsigned TCP_PSH = 3;
   localparam int unsigned TCP_ACK = 4;
-  localparam int unsigned TCP_URG = 5;
 
   // stream beat
   typedef struct packed {

@@ -1,0 +1,188 @@
+// Receive parser and realigner.
+// We track frame starts on MAC RX, pass accepted beats on one cycle later and
+// decode each frame's first two beats into a header record and an option
+// record at fixed offsets from its first beat. Checksums run over the whole
+// frame and are reported with the MAC error a fixed time after TLAST.
+module wt_rx_parser #(
+    parameter type beat_t = wt_synp_pkg::wt_beat_t,
+    parameter type hdr_t = wt_synp_pkg::wt_hdr_t,
+    parameter type opt_t = wt_synp_pkg::wt_opt_t,
+    parameter type status_t = wt_synp_pkg::wt_frame_status_t
+) (
+    input  logic    clk,
+    input  logic    rst_n,
+    input  logic    rx_valid,
+    input  beat_t   rx_beat,
+    output logic    beat_valid,
+    output logic    beat_sof,
+    output beat_t   beat,
+    output logic    hdr_valid,
+    output hdr_t    hdr,
+    output logic    opt_valid,
+    output opt_t    opt,
+    output logic    status_valid,
+    output status_t status
+);
+
+  import wt_rx_parser_pkg::*;
+
+  localparam int unsigned HDR_CYCLES = 3;
+  localparam int unsigned OPT_CYCLES = HDR_CYCLES + 1 + OPT_STAGES;
+  localparam int unsigned HDR_PAD = wt_synp_pkg::T_HDR - HDR_CYCLES;
+  localparam int unsigned OPT_PAD = wt_synp_pkg::T_OPT - OPT_CYCLES;
+
+  logic rx_continues;
+  logic layout_valid;
+  wt_layout_t layout;
+  wt_csum_range_t csum_range;
+  logic frame_ip4;
+  logic early_hdr_valid;
+  hdr_t early_hdr;
+  opt_bytes_t opt_bytes;
+  logic [OPT_POS_W-1:0] opt_len;
+  logic early_opt_valid;
+  opt_t early_opt;
+
+  // frame starts
+  wt_rx_frame_track #(
+      .beat_t(beat_t)
+  ) u_frame_track (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rx_valid    (rx_valid),
+      .rx_beat     (rx_beat),
+      .rx_continues(rx_continues),
+      .beat_valid  (beat_valid),
+      .beat_sof    (beat_sof),
+      .beat        (beat)
+  );
+
+  // header window
+  wt_rx_realign #(
+      .layout_t(wt_layout_t),
+      .range_t (wt_csum_range_t)
+  ) u_realign (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (beat_valid && beat_sof),
+      .first_last  (beat.last),
+      .first_data  (beat.data),
+      .first_keep  (beat.keep),
+      .next_valid  (rx_continues),
+      .next_data   (rx_beat.data),
+      .next_keep   (rx_beat.keep),
+      .layout_valid(layout_valid),
+      .layout      (layout),
+      .csum_range  (csum_range)
+  );
+
+  // header fields
+  wt_rx_header #(
+      .hdr_t   (hdr_t),
+      .layout_t(wt_layout_t)
+  ) u_header (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .layout_valid(layout_valid),
+      .layout      (layout),
+      .hdr_valid   (early_hdr_valid),
+      .hdr         (early_hdr),
+      .frame_ip4   (frame_ip4),
+      .opt_bytes   (opt_bytes),
+      .opt_len     (opt_len)
+  );
+
+  wt_delay_pipe #(
+      .T      (hdr_t),
+      .LATENCY(HDR_PAD)
+  ) u_hdr_pad (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (early_hdr_valid),
+      .in_data  (early_hdr),
+      .out_valid(hdr_valid),
+      .out_data (hdr)
+  );
+
+  // options
+  wt_tcp_options #(
+      .opt_t(opt_t)
+  ) u_options (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (early_hdr_valid),
+      .in_bytes (opt_bytes),
+      .in_len   (opt_len),
+      .opt_valid(early_opt_valid),
+      .opt      (early_opt)
+  );
+
+  wt_delay_pipe #(
+      .T      (opt_t),
+      .LATENCY(OPT_PAD)
+  ) u_opt_pad (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (early_opt_valid),
+      .in_data  (early_opt),
+      .out_valid(opt_valid),
+      .out_data (opt)
+  );
+
+  // checksums
+  wt_rx_checksum #(
+      .beat_t  (beat_t),
+      .status_t(status_t),
+      .range_t (wt_csum_range_t)
+  ) u_checksum (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .beat_valid  (beat_valid),
+      .beat_sof    (beat_sof),
+      .beat        (beat),
+      .layout_valid(layout_valid),
+      .ip_header   (layout.l3[IP4_MAX_HDR_BYTES-1:0]),
+      .l3_offset   (layout.l3_offset),
+      .window_len  (layout.window_len),
+      .csum_range  (csum_range),
+      .hdr_valid   (early_hdr_valid),
+      .frame_ip4   (frame_ip4),
+      .frame_tcp   (early_hdr.is_tcp),
+      .l4_length   (early_hdr.l4_length),
+      .status_valid(status_valid),
+      .status      (status)
+  );
+
+  // latency contract
+  if (HDR_CYCLES + 2 > wt_synp_pkg::T_HDR || OPT_CYCLES + 2 > wt_synp_pkg::T_OPT) begin : g_latency
+    $error("parser pipeline is longer than its latency contract");
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  a_hdr_per_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_sof |-> ##(wt_synp_pkg::T_HDR - wt_synp_pkg::T_BEAT) hdr_valid);
+
+  a_hdr_only_for_frames :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(beat_valid && beat_sof) |-> ##(wt_synp_pkg::T_HDR - wt_synp_pkg::T_BEAT) !hdr_valid);
+
+  a_opt_per_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_sof |-> ##(wt_synp_pkg::T_OPT - wt_synp_pkg::T_BEAT) opt_valid);
+
+  a_opt_only_for_frames :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(beat_valid && beat_sof) |-> ##(wt_synp_pkg::T_OPT - wt_synp_pkg::T_BEAT) !opt_valid);
+
+  a_status_per_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat.last |-> ##(wt_synp_pkg::T_STATUS - wt_synp_pkg::T_BEAT) status_valid);
+
+  a_status_only_for_frames :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(beat_valid && beat.last) |-> ##(wt_synp_pkg::T_STATUS - wt_synp_pkg::T_BEAT) !status_valid);
+`endif
+
+endmodule

@@ -1,0 +1,139 @@
+// Constants and internal records of the receive parser
+package wt_rx_parser_pkg;
+
+  localparam int unsigned BEAT_BYTES = wt_synp_pkg::KEEP_W;
+  localparam int unsigned BEAT_LEN_W = $clog2(BEAT_BYTES + 1);
+  localparam int unsigned WINDOW_BYTES = 2 * BEAT_BYTES;
+  localparam int unsigned WINDOW_LEN_W = $clog2(WINDOW_BYTES + 1);
+
+  // layer 2
+  localparam int unsigned ETH_HDR_BYTES = 14;
+  localparam int unsigned ETHERTYPE_POS = 12;
+  localparam int unsigned VLAN_TAG_BYTES = 4;
+  localparam int unsigned MAX_VLAN_TAGS = 2;
+  localparam logic [15:0] TPID_CTAG = 16'h8100;
+  localparam logic [15:0] TPID_STAG = 16'h88A8;
+  localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
+  localparam logic [15:0] ETHERTYPE_IPV6 = 16'h86DD;
+
+  // layer 3, bytes kept from the IP header on
+  localparam int unsigned L3_BYTES = 100;
+  localparam int unsigned L3_OFFSET_W = 7;
+  localparam int unsigned IP4_HDR_BYTES = 20;
+  localparam int unsigned IP4_MAX_HDR_BYTES = 60;
+  localparam int unsigned IP6_HDR_BYTES = 40;
+  localparam int unsigned IP4_ADDR_POS = 12;
+  localparam int unsigned IP6_ADDR_POS = 8;
+  localparam logic [3:0] IHL_MIN = 4'd5;
+  localparam logic [7:0] IP_PROTO_TCP = 8'd6;
+
+  // layer 4
+  localparam int unsigned L4_OFFSET_W = 8;
+  localparam int unsigned TCP_HDR_BYTES = 20;
+  localparam int unsigned TCP_MAX_HDR_BYTES = 60;
+  localparam int unsigned TCP_FLAGS_POS = 13;
+  localparam logic [3:0] DATA_OFFSET_MIN = 4'd5;
+  localparam int unsigned OPT_BYTES = wt_synp_pkg::OPT_BYTES;
+  localparam int unsigned OPT_POS_W = $clog2(OPT_BYTES + 1);
+
+  // checksum bounds, byte positions in the frame
+  localparam int unsigned FRAME_POS_W = 17;
+
+  // option kinds and lengths
+  localparam logic [7:0] OPT_KIND_EOL = 8'd0;
+  localparam logic [7:0] OPT_KIND_NOP = 8'd1;
+  localparam logic [7:0] OPT_KIND_MSS = 8'd2;
+  localparam logic [7:0] OPT_KIND_WS = 8'd3;
+  localparam logic [7:0] OPT_KIND_SACKP = 8'd4;
+  localparam logic [7:0] OPT_KIND_TS = 8'd8;
+  localparam logic [7:0] OPT_LEN_MSS = 8'd4;
+  localparam logic [7:0] OPT_LEN_WS = 8'd3;
+  localparam logic [7:0] OPT_LEN_SACKP = 8'd2;
+  localparam logic [7:0] OPT_LEN_TS = 8'd10;
+
+  // option chain pipeline
+  localparam int unsigned OPT_STEP = 4;
+  localparam int unsigned OPT_STAGES = OPT_BYTES / OPT_STEP;
+
+  typedef logic [BEAT_BYTES-1:0][7:0] beat_bytes_t;
+  typedef logic [L3_BYTES-1:0][7:0] l3_bytes_t;
+  typedef logic [OPT_BYTES-1:0][7:0] opt_bytes_t;
+
+  // frame layout found in the header window
+  typedef struct packed {
+    l3_bytes_t l3;
+    logic [1:0] vlan_count;
+    logic eth_ip4;
+    logic eth_ip6;
+    logic [L3_OFFSET_W-1:0] l3_offset;
+    logic [WINDOW_LEN_W-1:0] window_len;
+  } wt_layout_t;
+
+  // TCP checksum range in the frame, pseudo-header addresses included
+  typedef struct packed {
+    logic [FRAME_POS_W-1:0] start;
+    logic [FRAME_POS_W-1:0] stop;
+  } wt_csum_range_t;
+
+  typedef logic [IP4_MAX_HDR_BYTES-1:0][7:0] ip4_hdr_bytes_t;
+
+  typedef enum logic [2:0] {
+    OPT_EOL,
+    OPT_NOP,
+    OPT_MSS,
+    OPT_WS,
+    OPT_SACKP,
+    OPT_TS,
+    OPT_UNKNOWN
+  } wt_opt_kind_e;
+
+  // one option byte position, decoded as if an option started there
+  typedef struct packed {
+    wt_opt_kind_e kind;
+    logic bad;
+    logic [OPT_POS_W-1:0] next;
+  } wt_opt_pos_t;
+
+  typedef wt_opt_pos_t [OPT_STEP-1:0] wt_opt_group_t;
+
+  function automatic logic [7:0] opt_byte(input opt_bytes_t bytes, input int unsigned position);
+    return (position < OPT_BYTES) ? bytes[position] : 8'h00;
+  endfunction
+
+  function automatic wt_opt_pos_t decode_opt_pos(
+      input opt_bytes_t bytes, input int unsigned position, input logic [OPT_POS_W-1:0] opt_len);
+    wt_opt_pos_t result;
+    logic [7:0] kind;
+    logic [7:0] length;
+    logic [8:0] option_end;
+    logic length_ok;
+
+    kind = opt_byte(bytes, position);
+    length = opt_byte(bytes, position + 1);
+    option_end = 9'(position) + 9'(length);
+
+    unique case (kind)
+      OPT_KIND_EOL: result.kind = OPT_EOL;
+      OPT_KIND_NOP: result.kind = OPT_NOP;
+      OPT_KIND_MSS: result.kind = OPT_MSS;
+      OPT_KIND_WS: result.kind = OPT_WS;
+      OPT_KIND_SACKP: result.kind = OPT_SACKP;
+      OPT_KIND_TS: result.kind = OPT_TS;
+      default: result.kind = OPT_UNKNOWN;
+    endcase
+
+    unique case (result.kind)
+      OPT_MSS: length_ok = (length == OPT_LEN_MSS);
+      OPT_WS: length_ok = (length == OPT_LEN_WS);
+      OPT_SACKP: length_ok = (length == OPT_LEN_SACKP);
+      OPT_TS: length_ok = (length == OPT_LEN_TS);
+      default: length_ok = (length >= 8'd2);
+    endcase
+
+    result.bad = (result.kind != OPT_EOL) && (result.kind != OPT_NOP) &&
+        ((9'(position + 1) >= 9'(opt_len)) || !length_ok || (option_end > 9'(opt_len)));
+    result.next = (result.kind == OPT_NOP) ? OPT_POS_W'(position + 1) : option_end[OPT_POS_W-1:0];
+    return result;
+  endfunction
+
+endpackage
