@@ -415,8 +415,10 @@ means always-proxy, or threshold mode with the meter engaged.
      - PASS
      - PASS
 
-Monitor mode forwards every frame as MONITOR and puts the engaged column's
-result in the metadata's monitor fields. The idle column keeps HIT, PENDING
+Monitor mode forwards every TCP or exception frame as MONITOR and puts the
+engaged column's result in the metadata's monitor fields, which are zero in
+every other mode. Frames that are neither TCP nor exceptions have no policy
+and are PASS whatever the default mode. The idle column keeps HIT, PENDING
 and TAGGED so that an ACK answering a SYN-ACK sent just before the entry
 disengaged still reaches the host agent as TAGGED, with a pending entry.
 
@@ -435,7 +437,7 @@ writes an entry at the verdict stage, and a frame at the verdict stage one
 cycle later already sees it. A frame hits when an entry shares its bucket
 pair and fingerprint. An entry is removed:
 
-* ``PENDING_AGE`` cycles after it was written,
+* ``PENDING_AGE`` cycles after it was written (0 acts as 1),
 * 32 cycles after a successful insert of the same bucket pair and
   fingerprint writes the filter, so that a segment whose filter read came
   just before that write still finds the entry at its verdict,

@@ -1,0 +1,249 @@
+// Fixed-delay frame store and steering
+//
+// Every accepted beat is written to a RAM and read back a fixed number of
+// cycles later, so each beat leaves with the spacing it arrived with. A
+// second RAM keeps the per-frame fields for the host metadata and the SYN-ACK
+// request. It is read only at a frame's first beat and holds its output for
+// the rest of the frame. The frame's decision, taken just before its first
+// beat leaves, steers every beat to the host unit, the builder, or nowhere.
+module wt_delay_line #(
+    parameter type beat_t = wt_synp_pkg::wt_beat_t,
+    parameter type hdr_t = wt_synp_pkg::wt_hdr_t,
+    parameter type opt_t = wt_synp_pkg::wt_opt_t,
+    parameter type status_t = wt_synp_pkg::wt_frame_status_t,
+    parameter type meta_t = wt_synp_pkg::wt_host_meta_t,
+    parameter type synack_req_t = wt_synp_pkg::wt_synack_req_t,
+    parameter type decision_t = wt_synp_pkg::wt_decision_t,
+    localparam int unsigned DIGEST_W = wt_synp_pkg::DIGEST_W,
+    localparam int unsigned COOKIE_W = wt_synp_pkg::COOKIE_W
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       beat_valid,
+    input  logic                       beat_sof,
+    input  beat_t                      beat,
+    input  logic                       frame_valid,
+    input  logic        [DIGEST_W-1:0] frame_digest,
+    input  hdr_t                       frame_hdr,
+    input  opt_t                       frame_opt,
+    input  logic                       decision_valid,
+    input  decision_t                  decision,
+    input  logic        [COOKIE_W-1:0] decision_cookie,
+    input  logic                       status_valid,
+    input  status_t                    status,
+    output logic                       fwd_valid,
+    output logic                       fwd_sof,
+    output beat_t                      fwd_beat,
+    output meta_t                      fwd_meta,
+    output logic                       syn_valid,
+    output logic                       syn_sof,
+    output beat_t                      syn_beat,
+    output synack_req_t                syn_req,
+    output status_t                    syn_status
+);
+
+  import wt_synp_pkg::*;
+
+  localparam int unsigned DEPTH = 64;
+  localparam int unsigned SLOT_W = $clog2(DEPTH);
+  localparam int unsigned BEAT_LAG = T_STEER - 1 - T_BEAT;
+  localparam int unsigned FRAME_LAG = T_STEER - 1 - T_DIGEST;
+  localparam int unsigned STATUS_LAG = T_STEER - 1 - T_STATUS;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  typedef struct packed {
+    logic [DIGEST_W-1:0] digest;
+    logic ip6;
+    logic [1:0] vlan_count;
+    logic [6:0] l3_offset;
+    logic [7:0] l4_offset;
+    logic [3:0] data_offset;
+    logic [15:0] l4_length;
+    logic [31:0] seq;
+    opt_t opt;
+  } frame_word_t;
+
+  slot_t slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot <= '0;
+    else slot <= slot + slot_t'(1);
+  end
+
+  // beat store
+  logic  leave_valid;
+  logic  leave_sof;
+  beat_t beat_out;
+
+  wt_delay_pipe #(
+      .T              (logic),
+      .LATENCY        (BEAT_LAG),
+      .RAM_MIN_LATENCY(BEAT_LAG + 1)
+  ) u_beat_flags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_valid),
+      .in_data  (beat_sof),
+      .out_valid(leave_valid),
+      .out_data (leave_sof)
+  );
+
+  wt_ram_1r1w #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(DEPTH)
+  ) u_beat_ram (
+      .clk    (clk),
+      .wr_en  (beat_valid),
+      .wr_addr(slot),
+      .wr_data(beat),
+      .rd_en  (leave_valid),
+      .rd_addr(slot - slot_t'(BEAT_LAG)),
+      .rd_data(beat_out)
+  );
+
+  // frame store, read at the first beat and held
+  frame_word_t frame_in;
+  frame_word_t frame_out;
+
+  assign frame_in = '{
+          digest: frame_digest,
+          ip6: frame_hdr.ip6,
+          vlan_count: frame_hdr.vlan_count,
+          l3_offset: frame_hdr.l3_offset,
+          l4_offset: frame_hdr.l4_offset,
+          data_offset: frame_hdr.data_offset,
+          l4_length: frame_hdr.l4_length,
+          seq: frame_hdr.seq,
+          opt: frame_opt
+      };
+
+  wt_ram_1r1w #(
+      .WIDTH($bits(frame_word_t)),
+      .DEPTH(DEPTH)
+  ) u_frame_ram (
+      .clk    (clk),
+      .wr_en  (frame_valid),
+      .wr_addr(slot),
+      .wr_data(frame_in),
+      .rd_en  (leave_valid && leave_sof),
+      .rd_addr(slot - slot_t'(FRAME_LAG)),
+      .rd_data(frame_out)
+  );
+
+  // status of the TLAST beat
+  logic status_late_valid;
+  status_t status_late;
+  logic status_last;
+  status_t status_out;
+
+  wt_delay_pipe #(
+      .T              (status_t),
+      .LATENCY        (STATUS_LAG),
+      .RAM_MIN_LATENCY(STATUS_LAG + 1)
+  ) u_status_wait (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (status_valid),
+      .in_data  (status),
+      .out_valid(status_late_valid),
+      .out_data (status_late)
+  );
+
+  // decision of the frame whose first beat leaves next
+  logic ready_valid;
+  decision_t ready;
+  logic [COOKIE_W-1:0] ready_cookie;
+  wt_action_e action;
+  wt_action_e frame_action;
+  meta_t frame_meta;
+  logic [COOKIE_W-1:0] frame_cookie;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_valid <= 1'b0;
+    else ready_valid <= decision_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    ready <= decision;
+    ready_cookie <= decision_cookie;
+  end
+
+  assign action = leave_sof ? ready.action : frame_action;
+
+  // steering
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_valid <= 1'b0;
+      fwd_sof <= 1'b0;
+      syn_valid <= 1'b0;
+      syn_sof <= 1'b0;
+      status_last <= 1'b0;
+      frame_action <= ACT_DROP;
+    end else begin
+      fwd_valid <= leave_valid && action == ACT_FORWARD;
+      fwd_sof <= leave_valid && leave_sof && action == ACT_FORWARD;
+      syn_valid <= leave_valid && action == ACT_ANSWER;
+      syn_sof <= leave_valid && leave_sof && action == ACT_ANSWER;
+      status_last <= status_late_valid;
+      if (leave_valid && leave_sof) frame_action <= ready.action;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    status_out <= status_late;
+    if (leave_valid && leave_sof) begin
+      frame_meta   <= ready.meta;
+      frame_cookie <= ready_cookie;
+    end
+  end
+
+  assign fwd_beat = beat_out;
+  assign syn_beat = beat_out;
+
+  always_comb begin
+    fwd_meta = frame_meta;
+    fwd_meta.digest = frame_out.digest;
+    fwd_meta.index = wt_digest_index(frame_out.digest);
+    fwd_meta.fp = wt_digest_fp(frame_out.digest);
+    fwd_meta.ip_csum_bad = status_last && status_out.ip_checked && status_out.ip_bad;
+    fwd_meta.tcp_csum_bad = status_last && status_out.tcp_checked && status_out.tcp_bad;
+    fwd_meta.mac_error = status_last && status_out.mac_error;
+    fwd_meta.cut = 1'b0;
+  end
+
+  assign syn_req = '{
+          ip6: frame_out.ip6,
+          vlan_count: frame_out.vlan_count,
+          l3_offset: frame_out.l3_offset,
+          l4_offset: frame_out.l4_offset,
+          data_offset: frame_out.data_offset,
+          l4_length: frame_out.l4_length,
+          seq: frame_out.seq,
+          cookie: frame_cookie,
+          opt: frame_out.opt
+      };
+
+  assign syn_status = status_out;
+
+  // header fields outside the frame store, and the drop reason
+  logic unused_fields;
+  assign unused_fields = ^{frame_hdr, ready.drop};
+
+  // alignment and steering
+  a_decision_at_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_valid == (leave_valid && leave_sof));
+  a_status_at_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) status_last == ($past(
+      leave_valid
+  ) && beat_out.last));
+  a_one_destination :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fwd_valid && syn_valid));
+  a_fwd_frame_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_valid && !fwd_beat.last |=> fwd_valid && !fwd_sof);
+  a_syn_frame_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      syn_valid && !syn_beat.last |=> syn_valid && !syn_sof);
+
+endmodule
