@@ -52,10 +52,10 @@ module wt_cookie #(
   } side_t;
 
   // ISN, epoch byte, option field and length byte
-  function automatic logic [LANE_W-1:0] second_word(input logic [OPTION_FIELD_W-1:0] option_field,
-                                                    input logic [EPOCH_W-1:0] epoch,
-                                                    input logic [ISN_W-1:0] isn);
-    return {8'(MESSAGE_BYTES), 16'(option_field), 8'(epoch), isn};
+  function automatic logic [LANE_W-1:0] second_word(input logic [OPTION_FIELD_W-1:0] cookie_field,
+                                                    input logic [EPOCH_W-1:0] cookie_epoch,
+                                                    input logic [ISN_W-1:0] client_isn);
+    return {8'(MESSAGE_BYTES), 16'(cookie_field), 8'(cookie_epoch), client_isn};
   endfunction
 
   function automatic mss_node_t larger_fit(input mss_node_t low, input mss_node_t high);
@@ -85,12 +85,12 @@ module wt_cookie #(
   logic rsp_valid;
 
   // epoch, key and table selection
-  assign ack_cookie = in_req.ack - COOKIE_W'(1);
+  assign ack_cookie = in_req.ack - 1'b1;
   assign use_previous = in_req.check_cookie && (ack_cookie[PARITY_BIT] != cfg.epoch[0]);
   assign epoch = use_previous ? cfg.epoch - EPOCH_W'(1) : cfg.epoch;
   assign cookie_key = use_previous ? cfg.key_previous : cfg.key_current;
   assign mss_table = use_previous ? cfg.mss_previous : cfg.mss_current;
-  assign isn = in_req.check_cookie ? in_req.seq - ISN_W'(1) : in_req.seq;
+  assign isn = in_req.check_cookie ? in_req.seq - 1'b1 : in_req.seq;
 
   // option field of a new cookie, index filled in later
   always_comb begin

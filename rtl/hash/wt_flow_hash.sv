@@ -1,7 +1,7 @@
 // Keyed SipHash-2-4 of the 36-byte flow message, one flow every cycle.
 //
 // The load stage turns key and flow into the initial state, 28 half-round
-// stages follow (four per message word, then eight for finalisation) and a
+// stages follow (four per message word, then eight for finalization) and a
 // last stage folds the four lanes into the digest. Each message word rides
 // along only until the half-round that absorbs it into v0.
 module wt_flow_hash #(

@@ -33,7 +33,7 @@ module wt_siphash_round #(
     assign next_state.v3 = wt_siphash_rotl(in_state.v3, 21) ^ sum_a;
   end
 
-  // The caller absorbs message words and the finalisation mark through the mix
+  // The caller absorbs message words and the finalization mark through the mix
   // input, so they cost an XOR here rather than a stage of their own.
   always_ff @(posedge clk) begin
     out_state <= next_state ^ in_mix;

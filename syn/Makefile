@@ -1,0 +1,2 @@
+# Standalone use of syn.mk (make -C syn synth)
+include syn.mk

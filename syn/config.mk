@@ -1,0 +1,48 @@
+# Wateree-SYNP on ASAP7, stock OpenROAD flow
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= wt_synp_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+SYN_REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+# Sources come from the RTL file list, with the RAM simulation models
+# replaced by the macro wrappers of syn/rtl.
+SYN_FILE_LIST ?= $(SYN_REPO_DIR)/rtl/wt_synp.f
+SYN_LIST_FILES := $(shell sed -e 's@//.*@@' -e 's@\#.*@@' $(SYN_FILE_LIST) | grep -v '^[[:space:]]*[-+]')
+SYN_RAM_MODELS := %/rtl/common/wt_ram_sp.sv %/rtl/common/wt_ram_1r1w.sv
+export VERILOG_FILES = $(filter-out $(SYN_RAM_MODELS), \
+    $(foreach f,$(SYN_LIST_FILES),$(if $(filter /%,$(f)),$(f),$(SYN_REPO_DIR)/$(f)))) \
+  $(SYN_DIR)/rtl/wt_fakeram_sp.sv \
+  $(SYN_DIR)/rtl/wt_fakeregfile.sv \
+  $(SYN_DIR)/rtl/wt_ram_sp.sv \
+  $(SYN_DIR)/rtl/wt_ram_1r1w.sv
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# front end and mapping
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export SYNTH_HIERARCHICAL ?= 0
+# units stay separate modules for the per-unit cell count
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/keep_units.tcl
+
+# slow corner for timing, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros
+SYN_RAM_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(SYN_RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SYN_RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55

@@ -1,0 +1,3 @@
+# Units right under the top stay separate modules, so the cell report can count each one
+set top $::env(DESIGN_NAME)
+setattr -mod -set keep_hierarchy 1 "*\$$top.*" "*\$$top.*.*" %d

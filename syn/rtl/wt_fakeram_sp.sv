@@ -1,0 +1,100 @@
+// One single-port ASAP7 fakeram7 macro, picked by shape
+module wt_fakeram_sp #(
+    parameter int unsigned WIDTH = 39,
+    parameter int unsigned DEPTH = 2048,
+    localparam int unsigned AW = $clog2(DEPTH)
+) (
+    input  logic             clk,
+    input  logic             ce,
+    input  logic             we,
+    input  logic [   AW-1:0] addr,
+    input  logic [WIDTH-1:0] wr_data,
+    output logic [WIDTH-1:0] rd_data
+);
+
+  if (WIDTH == 39 && DEPTH == 2048) begin : g_2048x39
+    fakeram7_2048x39 u_macro (
+        .clk    (clk),
+        .ce_in  (ce),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wr_data),
+        .rd_out (rd_data)
+    );
+  end else if (WIDTH == 256 && DEPTH == 256) begin : g_256x256
+    fakeram7_256x256 u_macro (
+        .clk    (clk),
+        .ce_in  (ce),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wr_data),
+        .rd_out (rd_data)
+    );
+  end else if (WIDTH == 256 && DEPTH == 64) begin : g_64x256
+    fakeram7_64x256 u_macro (
+        .clk    (clk),
+        .ce_in  (ce),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wr_data),
+        .rd_out (rd_data)
+    );
+  end else if (WIDTH == 32 && DEPTH == 256) begin : g_256x32
+    fakeram7_256x32 u_macro (
+        .clk    (clk),
+        .ce_in  (ce),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wr_data),
+        .rd_out (rd_data)
+    );
+  end else if (WIDTH == 34 && DEPTH == 256) begin : g_256x34
+    fakeram7_256x34 u_macro (
+        .clk    (clk),
+        .ce_in  (ce),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wr_data),
+        .rd_out (rd_data)
+    );
+  end else if (WIDTH == 64 && DEPTH == 128) begin : g_128x64
+    fakeram7_128x64 u_macro (
+        .clk    (clk),
+        .ce_in  (ce),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wr_data),
+        .rd_out (rd_data)
+    );
+  end else if (WIDTH == 21 && DEPTH == 64) begin : g_64x21
+    fakeram7_64x21 u_macro (
+        .clk    (clk),
+        .ce_in  (ce),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wr_data),
+        .rd_out (rd_data)
+    );
+  end else if (WIDTH == 25 && DEPTH == 64) begin : g_64x25
+    fakeram7_64x25 u_macro (
+        .clk    (clk),
+        .ce_in  (ce),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wr_data),
+        .rd_out (rd_data)
+    );
+  end else if (WIDTH == 28 && DEPTH == 64) begin : g_64x28
+    fakeram7_64x28 u_macro (
+        .clk    (clk),
+        .ce_in  (ce),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wr_data),
+        .rd_out (rd_data)
+    );
+  end else begin : g_unknown
+    $error("wt_fakeram_sp has no %0d x %0d macro", DEPTH, WIDTH);
+  end
+
+endmodule

@@ -1,0 +1,35 @@
+# make synth: stock OpenROAD flow ($(FLOW_HOME)) to synthesis, cell count and timing
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+SYN_REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+SYN_DESIGN ?= wt_synp_top
+SYN_WORK ?= $(SYN_REPO_DIR)/build/syn
+SYN_CELL_LIMIT ?= 150000
+SYN_PYTHON ?= python3
+
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_DESIGN)/base
+SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_DIR)/config.mk \
+  WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(SYN_DESIGN)
+
+.PHONY: synth synth-netlist synth-timing synth-cells synth-clean
+
+synth: synth-timing synth-cells
+
+synth-netlist:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set"; exit 1; }
+	$(SYN_FLOW) synth
+
+# slow-corner paths to data pins
+synth-timing: synth-netlist
+	set -o pipefail; $(SYN_FLOW) RUN_SCRIPT=$(SYN_DIR)/synth_timing.tcl \
+	  RUN_LOG_NAME_STEM=synth_timing run | sed -n '/^worst slack/,$$p' > $(SYN_REPORTS)/synth_timing.txt
+	@cat $(SYN_REPORTS)/synth_timing.txt
+
+# standard cells per unit, RAM macros excluded
+synth-cells: synth-netlist
+	set -o pipefail; $(SYN_PYTHON) $(SYN_DIR)/cell_report.py --top $(SYN_DESIGN) \
+	  --limit $(SYN_CELL_LIMIT) $(SYN_REPORTS)/synth_stat.txt | tee $(SYN_REPORTS)/synth_cells.txt
+
+synth-clean:
+	rm -rf $(SYN_WORK)
