@@ -1,0 +1,134 @@
+// SYN-ACK builder. Each answered SYN takes a queue entry at its first beat, or is
+// dropped when the queue is full, and its first two beats are rewritten into the
+// SYN-ACK. The entry is released once the SYN's TLAST brings a clean status and is
+// discarded otherwise. The receive side never waits for us.
+module wt_synack #(
+    parameter wt_synp_pkg::wt_synp_cfg_t CFG = wt_synp_pkg::WT_CFG_FULL,
+    parameter type beat_t = wt_synp_pkg::wt_beat_t,
+    parameter type req_t = wt_synp_pkg::wt_synack_req_t,
+    parameter type status_t = wt_synp_pkg::wt_frame_status_t,
+    parameter type cfg_t = wt_synp_pkg::wt_synack_cfg_t,
+    parameter type events_t = wt_synp_pkg::wt_synack_events_t
+) (
+    input  logic    clk,
+    input  logic    rst_n,
+    input  logic    syn_valid,
+    input  logic    syn_sof,
+    input  beat_t   syn_beat,
+    input  req_t    syn_req,
+    input  status_t syn_status,
+    input  cfg_t    cfg,
+    output logic    out_valid,
+    input  logic    out_ready,
+    output beat_t   out_beat,
+    output events_t events
+);
+
+  import wt_synp_pkg::*;
+
+  localparam int unsigned ENTRY_W = $clog2(CFG.synack_queue_frames);
+  localparam int unsigned LENGTH_W = 7;
+
+  // frame admission
+  logic full;
+  logic [ENTRY_W-1:0] alloc_entry;
+  logic start;
+  logic admit;
+  logic member;
+  logic open_q;
+  logic [ENTRY_W-1:0] entry_q;
+  logic status_valid;
+  logic status_good;
+
+  assign start = syn_valid && syn_sof;
+  assign admit = start && !full;
+  assign member = syn_valid && (syn_sof ? !full : open_q);
+  assign status_valid = member && syn_beat.last;
+  assign status_good = !(syn_status.ip_bad || syn_status.tcp_bad || syn_status.mac_error);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q  <= 1'b0;
+      entry_q <= '0;
+    end else if (syn_valid) begin
+      open_q <= member && !syn_beat.last;
+      if (syn_sof) entry_q <= alloc_entry;
+    end
+  end
+
+  // rewrite
+  logic write_valid;
+  logic [ENTRY_W-1:0] write_entry;
+  logic [DATA_W-1:0] write_low;
+  logic [DATA_W-1:0] write_high;
+  logic [LENGTH_W-1:0] write_length;
+
+  wt_synack_build #(
+      .CFG   (CFG),
+      .beat_t(beat_t),
+      .req_t (req_t),
+      .cfg_t (cfg_t)
+  ) u_build (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (member),
+      .in_sof      (syn_sof),
+      .in_beat     (syn_beat),
+      .in_req      (syn_req),
+      .cfg         (cfg),
+      .in_entry    (alloc_entry),
+      .write_valid (write_valid),
+      .write_entry (write_entry),
+      .write_low   (write_low),
+      .write_high  (write_high),
+      .write_length(write_length)
+  );
+
+  // queue
+  wt_synack_queue #(
+      .CFG   (CFG),
+      .beat_t(beat_t)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (admit),
+      .alloc_entry (alloc_entry),
+      .full        (full),
+      .status_valid(status_valid),
+      .status_entry(syn_sof ? alloc_entry : entry_q),
+      .status_good (status_good),
+      .write_valid (write_valid),
+      .write_entry (write_entry),
+      .write_low   (write_low),
+      .write_high  (write_high),
+      .write_length(write_length),
+      .out_valid   (out_valid),
+      .out_ready   (out_ready),
+      .out_beat    (out_beat)
+  );
+
+  // counter events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) events <= '0;
+    else begin
+      events.synack_sent <= 1'b0;
+      events.synack_tx_drop <= start && full;
+      events.drop_bad_syn <= status_valid && !status_good;
+    end
+  end
+
+  logic unused_status;
+  assign unused_status = syn_status.ip_checked ^ syn_status.tcp_checked;
+
+  // assertions
+  a_frame_start :
+  assert property (@(posedge clk) disable iff (!rst_n) syn_valid && open_q |-> !syn_sof);
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_beat
+  ));
+  a_out_user :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !out_beat.user);
+
+endmodule

@@ -1,0 +1,177 @@
+// Transmit arbiter. At a frame boundary we grant the SYN-ACK queue while fewer than
+// ARB_WEIGHT SYN-ACKs have gone out since the last host frame, and Host TX
+// otherwise, and the winner keeps MAC TX until its TLAST. The grant is formed from
+// the current valids, so the next frame follows the last beat without an idle
+// cycle, and a skid buffer registers the outputs and the ready path.
+module wt_tx_arbiter #(
+    parameter type beat_t = wt_synp_pkg::wt_beat_t
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          host_tx_tvalid,
+    output logic          host_tx_tready,
+    input  logic  [511:0] host_tx_tdata,
+    input  logic  [ 63:0] host_tx_tkeep,
+    input  logic          host_tx_tlast,
+    input  logic          synack_valid,
+    output logic          synack_ready,
+    input  beat_t         synack_beat,
+    input  logic  [  7:0] arb_weight,
+    output logic          mac_tx_tvalid,
+    input  logic          mac_tx_tready,
+    output logic  [511:0] mac_tx_tdata,
+    output logic  [ 63:0] mac_tx_tkeep,
+    output logic          mac_tx_tlast,
+    output logic          synack_sent
+);
+
+  typedef enum logic [1:0] {
+    OWNER_NONE,
+    OWNER_HOST,
+    OWNER_SYNACK
+  } owner_e;
+
+  typedef struct packed {
+    logic  synack;
+    beat_t beat;
+  } slot_t;
+
+  // Ports stay closed for the first cycle after reset because the skid
+  // buffer looks ready while rst_n is low.
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) active_q <= 1'b0;
+    else active_q <= 1'b1;
+  end
+
+  // Host TX boundary search
+  // Host TX may be in mid-frame when reset ends, so its beats are taken and
+  // dropped up to and including the first TLAST.
+  logic synced_q;
+  logic discard;
+
+  assign discard = active_q && !synced_q && host_tx_tvalid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) synced_q <= 1'b0;
+    else if (discard && host_tx_tlast) synced_q <= 1'b1;
+  end
+
+  // grant
+  owner_e owner_q;
+  logic [7:0] sent_q;
+  logic [7:0] weight;
+  logic host_waiting;
+  logic pick_synack;
+  logic select_host;
+  logic select_synack;
+  logic in_ready;
+  logic take_host;
+  logic take_synack;
+
+  assign weight = (arb_weight == '0) ? 8'd1 : arb_weight;
+  assign host_waiting = synced_q && host_tx_tvalid;
+  assign pick_synack = synack_valid && (!host_waiting || (sent_q < weight));
+  assign select_host = (owner_q == OWNER_HOST) || ((owner_q == OWNER_NONE) && !pick_synack);
+  assign select_synack = (owner_q == OWNER_SYNACK) || ((owner_q == OWNER_NONE) && pick_synack);
+
+  assign take_host = active_q && synced_q && select_host && host_tx_tvalid && in_ready;
+  assign take_synack = active_q && select_synack && synack_valid && in_ready;
+  assign host_tx_tready = active_q && (synced_q ? (select_host && in_ready) : 1'b1);
+  assign synack_ready = active_q && select_synack && in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q <= OWNER_NONE;
+      sent_q  <= '0;
+    end else begin
+      if (take_host) owner_q <= host_tx_tlast ? OWNER_NONE : OWNER_HOST;
+      else if (take_synack) owner_q <= synack_beat.last ? OWNER_NONE : OWNER_SYNACK;
+
+      if (take_host && owner_q == OWNER_NONE) sent_q <= '0;
+      else if (take_synack && owner_q == OWNER_NONE && sent_q != '1) sent_q <= sent_q + 8'd1;
+    end
+  end
+
+  // output skid buffer
+  slot_t in_slot;
+  slot_t main_q;
+  slot_t skid_q;
+  logic  main_valid_q;
+  logic  skid_valid_q;
+  logic  in_fire;
+
+  always_comb begin
+    in_slot = '0;
+    if (take_synack) begin
+      in_slot.synack = 1'b1;
+      in_slot.beat = synack_beat;
+      in_slot.beat.user = 1'b0;
+    end else begin
+      in_slot.beat.data = host_tx_tdata;
+      in_slot.beat.keep = host_tx_tkeep;
+      in_slot.beat.last = host_tx_tlast;
+    end
+  end
+
+  assign in_fire  = take_host || take_synack;
+  assign in_ready = !skid_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (!main_valid_q || mac_tx_tready) begin
+      main_valid_q <= skid_valid_q || in_fire;
+      skid_valid_q <= 1'b0;
+    end else if (in_fire) begin
+      skid_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!main_valid_q || mac_tx_tready) begin
+      if (skid_valid_q) main_q <= skid_q;
+      else if (in_fire) main_q <= in_slot;
+    end else if (in_fire) begin
+      skid_q <= in_slot;
+    end
+  end
+
+  assign mac_tx_tvalid = main_valid_q;
+  assign mac_tx_tdata  = main_q.beat.data;
+  assign mac_tx_tkeep  = main_q.beat.keep;
+  assign mac_tx_tlast  = main_q.beat.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) synack_sent <= 1'b0;
+    else synack_sent <= main_valid_q && mac_tx_tready && main_q.synack && main_q.beat.last;
+  end
+
+  logic unused_user;
+  assign unused_user = main_q.beat.user;
+
+  // assertions
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take_host && take_synack));
+  a_host_frame_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) owner_q == OWNER_HOST |-> !take_synack);
+  a_synack_frame_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) owner_q == OWNER_SYNACK |-> !take_host);
+  a_skid_only_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> main_valid_q);
+  a_mac_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mac_tx_tvalid && !mac_tx_tready |=> mac_tx_tvalid && $stable(
+      mac_tx_tdata
+  ) && $stable(
+      mac_tx_tkeep
+  ) && $stable(
+      mac_tx_tlast
+  ));
+  a_synack_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      synack_valid && !synack_ready |=> synack_valid);
+
+endmodule
