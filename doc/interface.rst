@@ -518,7 +518,10 @@ whole beats. Otherwise the whole frame is dropped and counted in
 to exactly that many bytes: the beat holding the last kept byte carries
 TLAST and a ``tkeep`` ending at that byte, the metadata's cut bit is set,
 and ``HOST_CUT`` counts it. The forwarded-frame counters count admitted
-frames by class.
+frames by class. Free space counts the FIFO's beat slots, and a beat that
+has been presented on Host RX still holds its slot until it is taken. A
+frame cut before its own TLAST has arrived reports zero in the three status
+bits, because its checksums are not yet known when the cut beat leaves.
 
 SYN-ACK
 ~~~~~~~
@@ -536,7 +539,8 @@ The SYN-ACK is the SYN rewritten in place and cut after its TCP header:
 * Options in place: the MSS value becomes ``ADV_MSS``, the window-scale
   shift becomes ``ADV_WSCALE``, SACK-permitted is kept, TSval becomes the
   timestamp counter and TSecr the client's TSval. Bytes of unknown options
-  become NOP (1). NOP, EOL and the bytes after EOL are kept.
+  become NOP (1). NOP, EOL and the bytes after EOL are kept, so a client that pads with
+nonzero bytes after EOL gets them back.
 * The TCP checksum is correct for the new segment.
 * A frame shorter than 60 bytes is padded with zero bytes to 60.
 
@@ -645,8 +649,14 @@ free slot. One chain runs at a time. An insert that finds both buckets full
 while a chain runs waits for it, and no later command executes until the
 waiting insert has written its fingerprint or failed. When a chain ends with
 an insert waiting, the insert runs before any stash drain. A stash entry is
-drained by a new chain when no command waits, or ahead of waiting commands
-once the stash holds 8 entries, except that a waiting insert is never passed.
+drained by a new chain when no command waits. Once the stash holds 8
+entries, one drain chain may also go ahead of a waiting delete, flush or
+nop, but never two in a row and never ahead of a waiting insert, so every
+waiting command runs after at most one chain. A drain whose pair has no
+free slot parks its entry again, so without this rule a waiting command
+could wait forever. The 16-entry command FIFO behind ``cmd_tready`` is in
+the host command unit, and the filter behind it takes one command at a
+time.
 
 After reset the filter runs a flush, during which lookups miss and commands
 wait in the command FIFO. ``STATUS.FLUSH_BUSY`` shows it.

@@ -1,0 +1,48 @@
+# Wateree-SYNP build, lint, elaboration and tests
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TOP := wt_synp_top
+RTL_F := rtl/wt_synp.f
+VERILATOR ?= verilator
+PYTHON ?= $(BUILD)/venv/bin/python
+
+.PHONY: all lint lint-verilator lint-slang elab test test-one clean
+
+all: lint elab test
+
+# lint: Verilator -Wall and slang on the shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_F)
+
+# default arms of fully enumerated cases stay, so that an illegal state decodes safely
+lint-slang:
+	slang --top $(TOP) -f $(RTL_F) -Wextra -Wno-case-redundant-default -Werror
+
+# elab: Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -c scripts/elab.tcl
+
+# test: top-level and filter unit tests on fixed seeds
+TEST_LISTS := dv/budget/tests.txt dv/filter/tests.txt dv/top/tests.txt
+
+test: build-budget build-filter build-top
+	scripts/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --results $(BUILD)/results \
+		--known dv/known_issues.txt
+
+# one test by name, for the mutant runs
+test-one: build-budget build-filter build-top
+	scripts/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --results $(BUILD)/results \
+		--only $(TEST)
+
+include dv/top/top.mk
+include dv/filter/filter.mk
+include dv/budget/budget.mk
+-include syn/syn.mk
+
+clean:
+	rm -rf $(BUILD)/obj_* $(BUILD)/results $(BUILD)/elab

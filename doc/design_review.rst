@@ -1,0 +1,181 @@
+Design review
+=============
+
+The plan was reviewed before design work by reading it against the
+requirements and working concrete cases through it. A second reading of the
+plan later found five more cases. Each row below is a fault that was shown
+with a failing case, the fix that the specification now carries, and the
+test or run that covers it. Test names are those of ``make test`` (top-level
+tests ``top_*``, filter unit tests ``filter_*``) and of ``make synth``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Spoofed IPv4 SYNs carrying an option word, first fragments or IPv6
+       extension headers to an always-proxy service were classed EXCEPTION
+       and forwarded, so a SYN flood reached the host.
+     - high
+     - An exception frame that is or may be a SYN is dropped when its
+       service is engaged. IPv6 extension chains are not walked, so every
+       such frame counts as a possible SYN.
+     - ``top_exceptions`` in every mode, and the no-SYN-to-host check of
+       every test.
+   * - 2
+     - The second segment of a two-segment TLS ClientHello arrived before
+       the host agent's insert, failed the cookie and was dropped.
+     - high
+     - 32-entry pending table written by a TAGGED frame, compared at the
+       verdict with a same-cycle bypass.
+     - ``top_pending_segments``
+   * - 3
+     - A threshold entry engaged while the host's own stack had handshakes
+       open, and their ACKs were dropped.
+     - medium
+     - Programmable grace period after engaging, forwarding misses as
+       GRACE.
+     - ``top_threshold`` with and without grace.
+   * - 4
+     - A flush overlapped later inserts and a running chain, so an early
+       insert was swept away and a chain wrote a stale victim after the
+       flush completed.
+     - high
+     - A flush is a barrier that ends the chain, drains steps in flight,
+       clears everything and only then completes.
+     - ``filter_flush_chain``, ``filter_insert_after_flush``
+   * - 5
+     - An MSS table commit between a SYN-ACK and its ACK decoded the ACK's
+       MSS index with the new table.
+     - medium
+     - The MSS table is shadowed and versioned with the cookie key at the
+       epoch rollover.
+     - ``top_key_commit``
+   * - 6
+     - A flow-key commit in mid-traffic changed every digest, so cookies in
+       flight failed and every stored flow missed.
+     - medium
+     - The commit is refused with SLVERR while any entry or the default is
+       in a proxy mode, and an accepted one places a flush in the command
+       order.
+     - ``top_flow_key_commit``
+   * - 7
+     - An insert that found both buckets full during a chain held its
+       scoreboard entries while the chain needed the same word, so both
+       waited forever.
+     - high
+     - The waiting insert releases its entries and data and reads again
+       when the chain ends.
+     - ``filter_chain_through_waiting_insert`` with the cycle watchdog.
+       The formal progress property is not written yet.
+   * - 8
+     - A frame one beat over the host FIFO's admission size lost its TLAST
+       beat, merging it with the next frame.
+     - high
+     - Forwarded frames are cut at ``MAX_FRAME_LEN`` with TLAST forced and
+       the cut flagged and counted.
+     - ``top_oversize``
+   * - 9
+     - Reset released in mid-frame made the next payload beat a frame
+       start on MAC RX and Host TX.
+     - medium
+     - Each input finds a frame boundary after reset. A beat in the first
+       cycle after reset never starts a MAC RX frame, and Host TX discards
+       up to its first TLAST.
+     - ``top_reset_midframe``
+   * - 10
+     - The cell count recomputed without ABC came to about 159,000 against
+       150,000.
+     - high
+     - Start-chain option parser and parse records in RAM beside the delay
+       line.
+     - ``make synth`` cell count per unit.
+   * - 11
+     - At 95% occupancy an all-insert mix at 5 million commands a second
+       starved drains when a relocation step took 8 to 10 cycles, so the
+       stash filled and inserts failed.
+     - medium
+     - A relocation step takes at most 4 cycles, and drains go ahead of
+       waiting commands from 8 stash entries on (except a waiting insert,
+       second review case 1).
+     - ``filter_measure_churn`` and ``top_measure_flood``.
+   * - 12
+     - A line-rate SYN flood with host TX backlogged got half the transmit
+       frames, and queue drops were counted as receive drops.
+     - medium
+     - Weighted round-robin with the builder's weight in a register and no
+       lost cycle, queue drops counted as transmit drops.
+     - ``top_syn_flood`` with a ready sink and with backpressure and host
+       TX.
+   * - 13
+     - Buckets of 48 bits in tile pairs installed 20.5 bits of SRAM per
+       connection, so the 13-bit figure held only by counting stored bits.
+     - medium
+     - The specification counts stored state bits and says so. Two buckets
+       share a 96-bit word in three tiles, and installed bits are reported
+       beside the stored ones.
+     - ``top_state_bits`` computes the figure from the configuration, and
+       ``make synth`` reports the tiles.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - In a full filter with 8 stash entries, each drain chain parked its
+       last victim back in the stash, which started the next drain at
+       once. An insert waiting for the chain never ran, and because
+       completions are in order the command port hung.
+     - high
+     - When a chain ends with an insert waiting, the insert gets the next
+       chain, and no drain starts until it has completed.
+     - ``filter_drain_vs_waiting_insert`` with the cycle watchdog.
+   * - S2
+     - While an insert of flow F waited for a chain, a later delete of F
+       ran ahead of it, found nothing and completed not found. The insert
+       then stored F for good.
+     - high
+     - No later command executes while an insert waits for the chain.
+     - ``filter_delete_behind_waiting_insert``
+   * - S3
+     - A client reconnecting from the same port while its old connection
+       was still in the filter had its valid-cookie ACK classed HIT, and
+       the host could not tell that a new handshake had completed. The same
+       happened after a false positive or a TAGGED frame lost at a full
+       host FIFO.
+     - medium
+     - The metadata carries ``cookie_valid`` for every ACK, whatever its
+       class.
+     - ``top_reconnect``
+   * - S4
+     - When a threshold entry disengaged, an ACK answering a SYN-ACK sent
+       just before was forwarded as plain traffic. The host had never seen
+       the SYN, so its stack reset the connection.
+     - medium
+     - The idle column keeps HIT, PENDING and TAGGED, with a pending entry
+       for a TAGGED frame.
+     - ``top_threshold`` (ACK after disengaging).
+   * - S5
+     - A data segment read the filter just before its flow's insert wrote
+       the fingerprint, and reached the verdict after the insert had
+       cleared the pending entry, so it was dropped.
+     - medium
+     - The pending entry is cleared 32 cycles after the insert's write,
+       longer than the 20 cycles from filter read to verdict.
+     - ``top_insert_window``

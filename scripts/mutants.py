@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table, and run them against their tests."""
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+UNITS = ["parser", "hash", "filter", "verdict", "host", "tx", "ctrl"]
+TABLE = "dv/mutants/mutants.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# fixed operator list, tried in this order on each drawn line
+OPERATORS = [
+    ("&&", "||"),
+    ("||", "&&"),
+    ("==", "!="),
+    ("!=", "=="),
+    (">=", "<"),
+    (" > ", " <= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|&&|\|\||==|!=|\?")
+SKIP = re.compile(r"^\s*(//|assert|assume|cover|a_\w+\s*:|localparam|parameter|import|"
+                  r"logic|typedef|module|endmodule|input|output|function|return)")
+DEFAULT_TEST = {
+    "parser": "top_benign",
+    "hash": "top_benign",
+    "filter": "filter_random_small",
+    "verdict": "top_pending_segments",
+    "host": "top_oversize",
+    "tx": "top_syn_flood",
+    "ctrl": "top_registers",
+}
+
+
+def mutate(text):
+    for old, new in OPERATORS:
+        if old == "!" and not re.search(r"!(?!=)", text):
+            continue
+        if old != "!" and old not in text:
+            continue
+        if old == "!":
+            index = re.search(r"!(?!=)", text).start()
+            return old, text[:index] + text[index + 1:]
+        return old, text.replace(old, new, 1)
+    return None, None
+
+
+def candidates(unit):
+    rows = []
+    folder = os.path.join("rtl", unit)
+    for name in sorted(os.listdir(folder)):
+        if not name.endswith(".sv"):
+            continue
+        path = os.path.join(folder, name)
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        for number, text in enumerate(lines, 1):
+            body = text.split("//", 1)[0].rstrip()
+            if not body.strip() or SKIP.match(body) or "property" in body:
+                continue
+            operator, mutated = mutate(body)
+            if operator is None:
+                continue
+            kind = "control" if CONTROL.search(body) else "data"
+            rows.append((path, number, kind, body.strip(), mutated.strip()))
+    return rows
+
+
+def shuf(items, count, seed):
+    if count <= 0 or not items:
+        return []
+    text = "\n".join("%d" % index for index in range(len(items)))
+    source = "/tmp/wt_mutant_seed_%d" % seed
+    with open(source, "wb") as handle:
+        handle.write((str(seed) * 4096).encode())
+    picked = subprocess.run(["shuf", "-n", str(count), "--random-source=" + source],
+                            input=text, capture_output=True, text=True, check=True).stdout.split()
+    return [items[int(index)] for index in picked]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [c for unit in UNITS for c in candidates(unit) if (c[0], str(c[1])) not in taken]
+    control = [c for c in pool if c[2] == "control"]
+    data = [c for c in pool if c[2] == "data"]
+    half = args.count // 2
+    picked = shuf(control, args.count - half, args.seed) + shuf(data, half, args.seed + 1)
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    for path, number, kind, old, new in picked:
+        unit = path.split(os.sep)[1]
+        rows.append({"id": "M%02d" % next_id, "unit": unit, "kind": kind, "file": path,
+                     "line": str(number), "old": old, "new": new, "test": DEFAULT_TEST[unit]})
+        next_id += 1
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print("%d rows in %s" % (len(rows), TABLE))
+
+
+def run_row(row, work, make_jobs):
+    root = os.path.join(work, row["id"])
+    shutil.rmtree(root, ignore_errors=True)
+    os.makedirs(root)
+    for item in ["rtl", "dv", "sw", "scripts", "Makefile"]:
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(root, item))
+        else:
+            shutil.copy(item, root)
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    os.symlink(os.path.abspath("build/venv"), os.path.join(root, "venv"))
+    result = subprocess.run(["make", "-C", root, "BUILD=build", "PYTHON=venv/bin/python",
+                             "JOBS=%d" % make_jobs, "test-one", "TEST=" + row["test"]],
+                            capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    with open(os.path.join(root, "mutant.log"), "w") as handle:
+        handle.write(log)
+    if "BUILD FAILED" in log:
+        return "build error"
+    return "survived" if result.returncode == 0 else "killed"
+
+
+def run(args):
+    rows = [row for row in read_table() if not args.units or row["unit"] in args.units]
+    waived = {}
+    if os.path.exists("dv/mutants/waivers.txt"):
+        with open("dv/mutants/waivers.txt") as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, _, reason = line.strip().partition(" ")
+                    waived[ident] = reason
+    survivors = 0
+    for row in rows:
+        state = run_row(row, args.work, args.jobs)
+        if state == "survived" and row["id"] in waived:
+            state = "survived, waived: " + waived[row["id"]]
+        elif state != "killed":
+            survivors += 1
+        print("%s %-8s %-7s %s:%s  %s" % (row["id"], row["unit"], row["kind"], row["file"],
+                                          row["line"], state), flush=True)
+    print("%d mutants, %d not killed" % (len(rows), survivors))
+    return 1 if survivors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=20261220)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--units", nargs="*")
+    run_parser.add_argument("--work", default="build/mutants")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Run the self-checking tests listed in a test list and summarize them."""
+import argparse
+import concurrent.futures
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+
+def read_list(path):
+    tests = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name, timeout, command = line.split(None, 2)
+                tests.append((name, int(timeout), command))
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def run_one(test, results):
+    name, timeout, command = test
+    log_path = os.path.join(results, name + ".log")
+    start = time.time()
+    with open(log_path, "w") as log:
+        try:
+            proc = subprocess.run(shlex.split(command), stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            code = "timeout"
+    with open(log_path, errors="replace") as log:
+        lines = [line.strip() for line in log if line.strip()]
+    verdicts = [line for line in lines if line.startswith(("PASS", "FAIL"))]
+    # a test passes only with exit code 0 and a final PASS line and no FAIL line
+    passed = code == 0 and bool(verdicts) and verdicts[-1].startswith("PASS") and \
+        not any(line.startswith("FAIL") for line in verdicts)
+    detail = verdicts[-1] if verdicts else ("exit %s, no verdict line" % code)
+    return name, passed, detail, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", action="append", default=[])
+    parser.add_argument("--results", required=True)
+    parser.add_argument("--known")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--only", nargs="*")
+    args = parser.parse_args()
+
+    os.makedirs(args.results, exist_ok=True)
+    tests = [test for path in args.list for test in read_list(path)]
+    if args.only:
+        tests = [test for test in tests if test[0] in args.only]
+    known = read_known(args.known)
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for name, ok, detail, seconds in pool.map(lambda t: run_one(t, args.results), tests):
+            if ok:
+                state = "pass"
+                passed += 1
+            elif name in known:
+                state = "known issue"
+                known_failed += 1
+            else:
+                state = "FAIL"
+                failed += 1
+            print("%-32s %-12s %6.1fs  %s" % (name, state, seconds, detail))
+    for name in known:
+        if name not in [test[0] for test in tests]:
+            print("known issue %s names no listed test" % name)
+            failed += 1
+    print("%d known issues failed as listed in %s" % (known_failed, args.known))
+    with open(os.path.join(args.results, "summary.txt"), "w") as summary:
+        summary.write("%d %d\n" % (passed, failed))
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
