@@ -1,0 +1,1071 @@
+// Cuckoo filter unit testbench
+module wt_filter_tb #(
+    parameter int unsigned CONFIG = 0
+);
+  import wt_synp_pkg::*;
+  import wt_filter_tb_pkg::*;
+
+  // mid-size filter between the unit and the full configuration
+  localparam wt_synp_cfg_t WT_CFG_MID = '{
+      index_w: 10,
+      stash_entries: 8,
+      max_relocations: 16,
+      stash_drain_level: 4,
+      pending_entries: 8,
+      pending_clear_delay: 32,
+      fwd_latency: 64,
+      host_fifo_beats: 64,
+      synack_queue_frames: 4,
+      htx_fifo_beats: 4,
+      cmd_fifo_depth: 8,
+      cpl_fifo_depth: 8
+  };
+
+  localparam wt_synp_cfg_t CFG = (CONFIG == 2) ? WT_CFG_FULL :
+      (CONFIG == 1) ? WT_CFG_MID : WT_CFG_SMALL;
+  localparam int unsigned BUCKETS = 1 << CFG.index_w;
+  localparam int unsigned CAPACITY = SLOTS * BUCKETS;
+  localparam longint WATCHDOG = (CONFIG == 2) ? 20000 : 5000;
+
+  // A waiting insert sits behind at most one chain and then starts its own, so we
+  // allow four chains of eight-cycle steps between two completions.
+  localparam longint GAP_BOUND = longint'(CFG.max_relocations) * 32 + 128;
+
+  localparam int unsigned FULL_TARGET = 249037;
+  localparam longint FILL_INSERTS = 249037;
+  localparam int unsigned FAST_FILL = 222822;
+  localparam int unsigned ABSENT_LOOKUPS = 100000;
+  localparam int unsigned CHURN_CYCLES = 200000;
+  localparam int unsigned CHURN_SPACING = 85;
+
+  // At one command every 85 cycles the backlog must stay small: every command is
+  // accepted before the next one arrives, and at most four are outstanding.
+  localparam int unsigned CHURN_OUTSTANDING_BOUND = 4;
+
+  typedef enum int {
+    LOOKUP_NONE,
+    LOOKUP_MIXED,
+    LOOKUP_WATCHED,
+    LOOKUP_ABSENT
+  } lookup_mode_e;
+
+  typedef struct {
+    wt_cmd_t cmd;
+    bit has_expect;
+    wt_cpl_status_e expect_status;
+  } request_t;
+
+  logic clk;
+  logic rst_n;
+  logic lookup_valid;
+  wt_lookup_req_t lookup_req;
+  logic hit_valid;
+  wt_lookup_rsp_t hit_rsp;
+  logic cmd_valid;
+  logic cmd_ready;
+  wt_cmd_t cmd;
+  logic cpl_valid;
+  logic cpl_ready;
+  wt_cpl_t cpl;
+  logic insert_valid;
+  wt_insert_ev_t insert_ev;
+  logic flush_done;
+  wt_filter_status_t status;
+  wt_filter_events_t events;
+
+  wt_cuckoo_filter #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_valid(lookup_valid),
+      .lookup_req(lookup_req),
+      .hit_valid(hit_valid),
+      .hit_rsp(hit_rsp),
+      .cmd_valid(cmd_valid),
+      .cmd_ready(cmd_ready),
+      .cmd(cmd),
+      .cpl_valid(cpl_valid),
+      .cpl_ready(cpl_ready),
+      .cpl(cpl),
+      .insert_valid(insert_valid),
+      .insert_ev(insert_ev),
+      .flush_done(flush_done),
+      .status(status),
+      .events(events)
+  );
+
+  wt_filter_scoreboard board;
+  wt_random rng;
+
+  // stimulus state shared by the tests and the driver
+  request_t requests[$];
+  request_t presented;
+  flow_t live[$];
+  flow_t gone[$];
+  flow_t watched[$];
+  flow_t hot[$];
+  int unsigned hot_percent;
+  int watch_position;
+  lookup_mode_e lookup_mode;
+  int unsigned ready_percent;
+  longint stall_until;
+  bit keep_valid_in_reset;
+  logic [TAG_W-1:0] next_tag;
+
+  // monitor state
+  longint cycle;
+  longint last_progress;
+  longint last_completion;
+  longint max_gap;
+  bit head_shown;
+  wt_cpl_t head_cpl;
+  bit reset_flush;
+  bit reset_flush_seen;
+  longint reset_release;
+  longint reset_flush_end;
+  int reset_flush_pulses;
+  int absent_predicted;
+
+  string test_name;
+  longint unsigned seed;
+  longint run_cycles;
+  int unsigned target_percent;
+
+  // measurement counters
+  longint stash_sum;
+  longint stash_cycles;
+  int stash_max;
+  int stash_rises;
+  int last_stash;
+  longint command_waits;
+  longint current_wait;
+  longint longest_wait;
+  longint ready_low_with_room;
+  int outstanding_max;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  function automatic flow_t pick_live();
+    return live[rng.below(live.size())];
+  endfunction
+
+  function automatic flow_t next_lookup();
+    flow_t flow;
+    case (lookup_mode)
+      LOOKUP_WATCHED: begin
+        if (watched.size() == 0 || rng.chance(10)) return rng.random_flow(CFG.index_w);
+        watch_position = (watch_position + 1) % watched.size();
+        return watched[watch_position];
+      end
+      LOOKUP_ABSENT: return rng.random_flow(CFG.index_w);
+      default: begin
+        if (live.size() > 0 && rng.chance(50)) flow = pick_live();
+        else if (gone.size() > 0 && rng.chance(30)) flow = gone[rng.below(gone.size())];
+        else flow = rng.random_flow(CFG.index_w);
+        if (rng.chance(25)) flow.index = board.ordered.other(flow.index, flow.fp);
+        return flow;
+      end
+    endcase
+  endfunction
+
+  // driver and monitor, one pass per clock edge
+  initial
+    forever begin
+      @(posedge clk or negedge rst_n);
+      if (!rst_n) begin
+        if (!keep_valid_in_reset) begin
+          cmd_valid <= 1'b0;
+          lookup_valid <= 1'b0;
+        end
+        cpl_ready <= 1'b0;
+        board.on_reset();
+        reset_flush = 1'b1;
+        reset_flush_seen = 1'b0;
+        reset_flush_pulses = 0;
+        head_shown = 1'b0;
+        if (clk) begin
+          cycle++;
+          if (cmd_ready) board.fail("cmd_ready high in reset");
+          if (cpl_valid) board.fail("cpl_valid high in reset");
+          if (hit_valid) board.fail("hit_valid high in reset");
+          if (keep_valid_in_reset && !cmd_valid && requests.size() > 0) begin
+            presented = requests.pop_front();
+            cmd <= presented.cmd;
+            cmd_valid <= 1'b1;
+          end
+        end
+        reset_release = cycle + 2;
+        last_progress = cycle + 1;
+      end else begin
+        cycle++;
+        monitor_edge();
+        drive_edge();
+      end
+    end
+
+  task automatic monitor_edge();
+    wt_filter_status_t now = status;
+
+    // reset flush
+    if (reset_flush) begin
+      if (now.flush_busy) reset_flush_seen = 1'b1;
+      else if (reset_flush_seen) begin
+        reset_flush = 1'b0;
+        reset_flush_end = cycle;
+      end else if (cycle > reset_release + 4) begin
+        board.fail("flush_busy not raised after reset");
+        reset_flush = 1'b0;
+      end
+    end
+
+    board.on_status(now);
+    board.on_events(events);
+    if (stash_cycles >= 0) begin
+      stash_sum += 64'(now.stash_count);
+      stash_cycles++;
+      if (int'(now.stash_count) > stash_max) stash_max = int'(now.stash_count);
+      if (int'(now.stash_count) > last_stash) stash_rises++;
+    end
+    last_stash = int'(now.stash_count);
+
+    if (insert_valid) board.on_insert_pulse(insert_ev, cycle);
+    if (flush_done) begin
+      // the reset flush may pulse flush_done as well
+      if (reset_flush_pulses == 0 && (reset_flush || cycle <= reset_flush_end + 2))
+        reset_flush_pulses++;
+      else board.on_flush_pulse(cycle);
+    end
+
+    // command port
+    if (cmd_valid && cmd_ready) begin
+      board.on_accept(cmd, cycle, presented.has_expect, presented.expect_status);
+      last_progress = cycle;
+    end
+    if (cmd_valid && !cmd_ready) begin
+      command_waits++;
+      current_wait++;
+      if (current_wait > longest_wait) longest_wait = current_wait;
+      if (!reset_flush && board.outstanding.size() + 2 <= CFG.cmd_fifo_depth) begin
+        ready_low_with_room++;
+        if (ready_low_with_room <= 5)
+          $display(
+              "cycle %0d: cmd_ready low with %0d outstanding, stash %0d, flush_busy %0d",
+              cycle,
+              board.outstanding.size(),
+              status.stash_count,
+              status.flush_busy
+          );
+      end
+    end
+    if (!cmd_valid || cmd_ready) current_wait = 0;
+    if (board.outstanding.size() > outstanding_max) outstanding_max = board.outstanding.size();
+
+    // completion port
+    if (cpl_valid && !head_shown) begin
+      if (reset_flush) board.fail($sformatf("cycle %0d: completion during the reset flush", cycle));
+      board.on_completion(cpl, cycle);
+      head_shown = 1'b1;
+      head_cpl   = cpl;
+    end else if (cpl_valid && cpl != head_cpl) begin
+      board.fail($sformatf("cycle %0d: completion changed while stalled", cycle));
+    end else if (!cpl_valid && head_shown) begin
+      board.fail($sformatf("cycle %0d: cpl_valid dropped before the transfer", cycle));
+      head_shown = 1'b0;
+    end
+    if (cpl_valid && cpl_ready) begin
+      head_shown = 1'b0;
+      last_progress = cycle;
+      if (board.outstanding.size() > 0 && cycle - last_completion > max_gap)
+        max_gap = cycle - last_completion;
+      last_completion = cycle;
+    end
+    if (board.outstanding.size() == 0 && !cmd_valid) begin
+      last_completion = cycle;
+      last_progress   = cycle;
+    end
+
+    // lookup port
+    if (lookup_valid) begin
+      flow_t flow;
+      flow.index = lookup_req.index;
+      flow.fp = lookup_req.fp;
+      board.on_lookup(flow, cycle);
+      if (lookup_mode == LOOKUP_ABSENT && board.ordered.copies(flow) > 0) absent_predicted++;
+    end
+    board.on_cycle_lookups(hit_valid, hit_rsp.hit, cycle);
+    board.settle_lookups();
+    board.trim(cycle);
+
+    // watchdog
+    if (cycle - last_progress > WATCHDOG) begin
+      board.fail($sformatf(
+                 "cycle %0d: watchdog, no progress for %0d cycles with %0d outstanding",
+                 cycle,
+                 WATCHDOG,
+                 board.outstanding.size()
+                 ));
+      if (board.outstanding.size() > 0)
+        $display(
+            "oldest outstanding: %s index %0h fp %0h accepted at %0d, model copies %0d",
+            board.outstanding[0].cmd.opcode.name(),
+            board.outstanding[0].cmd.index,
+            board.outstanding[0].cmd.fp,
+            board.outstanding[0].accepted,
+            board.ordered.copies(
+                board.outstanding[0].flow
+            )
+        );
+      $display(
+          "status: occupancy %0d stash %0d flush_busy %0d, model %0d, cpl_valid %0d cmd_valid %0d cmd_ready %0d",
+          status.occupancy, status.stash_count, status.flush_busy, board.ordered.total, cpl_valid,
+          cmd_valid, cmd_ready);
+      finish_test("watchdog");
+    end
+  endtask
+
+  task automatic drive_edge();
+    flow_t flow;
+
+    if (!cmd_valid || cmd_ready) begin
+      if (requests.size() > 0) begin
+        presented = requests.pop_front();
+        cmd <= presented.cmd;
+        cmd_valid <= 1'b1;
+      end else begin
+        cmd_valid <= 1'b0;
+      end
+    end
+
+    if (lookup_mode != LOOKUP_NONE) begin
+      flow = next_lookup();
+      lookup_valid <= 1'b1;
+      lookup_req.index <= flow.index;
+      lookup_req.fp <= flow.fp;
+    end else begin
+      lookup_valid <= 1'b0;
+    end
+
+    if (cycle < stall_until) cpl_ready <= 1'b0;
+    else if (ready_percent < 100 && rng.chance(1)) begin
+      stall_until = cycle + 20 + 64'(rng.below(60));
+      cpl_ready <= 1'b0;
+    end else cpl_ready <= rng.chance(ready_percent);
+  endtask
+
+  // request helpers
+  function automatic void issue(wt_opcode_e opcode, flow_t flow, bit has_expect = 0,
+                                wt_cpl_status_e expect_status = STATUS_DONE);
+    request_t request;
+    request.cmd = '0;
+    request.cmd.opcode = opcode;
+    request.cmd.tag = next_tag;
+    request.cmd.index = flow.index;
+    request.cmd.fp = flow.fp;
+    request.cmd.internal = rng.chance(10);
+    request.cmd.bad = 1'b0;
+    request.has_expect = has_expect;
+    request.expect_status = expect_status;
+    next_tag++;
+    requests.push_back(request);
+  endfunction
+
+  function automatic void issue_bad();
+    request_t request;
+    flow_t flow = rng.random_flow(CFG.index_w);
+    request.cmd = '0;
+    request.cmd.opcode = wt_opcode_e'(rng.below(16));
+    request.cmd.tag = next_tag;
+    request.cmd.index = flow.index;
+    request.cmd.fp = rng.chance(50) ? flow.fp : '0;
+    request.cmd.internal = rng.chance(10);
+    request.cmd.bad = 1'b1;
+    request.has_expect = 1'b1;
+    request.expect_status = STATUS_BAD_COMMAND;
+    next_tag++;
+    requests.push_back(request);
+  endfunction
+
+  function automatic void forget(int position);
+    gone.push_back(live[position]);
+    if (gone.size() > 64) void'(gone.pop_front());
+    live[position] = live[live.size()-1];
+    void'(live.pop_back());
+  endfunction
+
+  function automatic void issue_random(int unsigned target);
+    int unsigned roll = rng.below(1000);
+    int unsigned insert_share = (live.size() < target * 4 / 5) ? 900 :
+        (live.size() < target) ? 650 : 450;
+    if (rng.below(4000) == 0) begin
+      issue(OP_FLUSH, '0);
+      live.delete();
+    end else if (roll < 20) begin
+      issue(OP_NOP, rng.random_flow(CFG.index_w));
+    end else if (roll < 35) begin
+      issue_bad();
+    end else if (roll < 35 + insert_share) begin
+      flow_t flow = rng.random_flow(CFG.index_w);
+      if (live.size() > 0 && rng.chance(10)) flow = pick_live();
+      if (hot.size() > 0 && rng.chance(hot_percent)) flow = hot[rng.below(hot.size())];
+      issue(OP_INSERT, flow);
+      live.push_back(flow);
+    end else if (live.size() > 0 && rng.chance(85)) begin
+      int position = rng.below(live.size());
+      flow_t flow = live[position];
+      if (rng.chance(30)) flow.index = board.ordered.other(flow.index, flow.fp);
+      issue(OP_DELETE, flow);
+      forget(position);
+    end else begin
+      issue(OP_DELETE, rng.random_flow(CFG.index_w));
+    end
+  endfunction
+
+  // fingerprint whose bucket pair is {first, second}, or 0 when there is none
+  function automatic logic [FP_W-1:0] fp_for_pair(logic [INDEX_W-1:0] first,
+                                                  logic [INDEX_W-1:0] second);
+    int unsigned start = rng.below(4095);
+    for (int unsigned step = 0; step < 4095; step++) begin
+      logic [FP_W-1:0] fp = FP_W'((start + step) % 4095 + 1);
+      if (board.ordered.other(first, fp) == second) return fp;
+    end
+    return '0;
+  endfunction
+
+  function automatic flow_t make_flow(logic [INDEX_W-1:0] index, logic [FP_W-1:0] fp);
+    flow_t flow;
+    flow.index = index;
+    flow.fp = fp;
+    return flow;
+  endfunction
+
+  task automatic wait_idle(int extra = 16);
+    do @(posedge clk); while (requests.size() > 0 || cmd_valid || board.outstanding.size() > 0);
+    repeat (extra) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet(int extra = 16);
+    lookup_mode_e mode = lookup_mode;
+    wait_idle(extra);
+    lookup_mode = LOOKUP_NONE;
+    repeat (LOOKUP_LATENCY + 4) @(posedge clk);
+    board.check_quiet(status);
+    lookup_mode = mode;
+  endtask
+
+  task automatic expect_stash(int unsigned count, string where);
+    if (int'(status.stash_count) != count)
+      board.fail($sformatf("%s: stash_count %0d, expected %0d", where, status.stash_count, count));
+  endtask
+
+  task automatic do_reset(int unsigned length);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (length) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Four full buckets: a and c hold flows of pair {a, c}, b and d hold flows of
+  // pair {b, d}, and {a, b} and {c, d} are pairs too, so an insert into {a, b}
+  // starts a chain that bounces through c or d.
+  function automatic bit build_square(wt_square square);
+    logic [INDEX_W-1:0] a, b, c, d;
+    logic [FP_W-1:0] fp;
+    square.filler.delete();
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      a = INDEX_W'(rng.below(BUCKETS / 2));
+      square.x = make_flow(a, FP_W'(rng.below(4095) + 1));
+      b = board.ordered.other(a, square.x.fp);
+      fp = FP_W'(rng.below(4095) + 1);
+      c = board.ordered.other(a, fp);
+      fp = FP_W'(rng.below(4095) + 1);
+      d = board.ordered.other(b, fp);
+      if (c == b || d == a) continue;
+      fp = fp_for_pair(c, d);
+      if (fp == '0) continue;
+      square.y = make_flow(c, fp);
+      for (int k = 0; k < 2 * SLOTS; k++) begin
+        fp = fp_for_pair(a, c);
+        square.filler.push_back(make_flow(a, fp));
+        fp = fp_for_pair(b, d);
+        square.filler.push_back(make_flow(b, fp));
+      end
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic fill_square(wt_square square);
+    foreach (square.filler[k]) issue(OP_INSERT, square.filler[k], 1, STATUS_DONE);
+    watched = square.filler;
+    watched.push_back(square.x);
+    watched.push_back(square.y);
+    wait_idle();
+  endtask
+
+  // tests
+  task automatic test_cmd_basic();
+    flow_t flow = rng.random_flow(CFG.index_w);
+    flow_t partner = make_flow(board.ordered.other(flow.index, flow.fp), flow.fp);
+    lookup_mode = LOOKUP_WATCHED;
+    watched = '{flow, partner};
+    issue(OP_NOP, flow, 1, STATUS_DONE);
+    issue(OP_DELETE, flow, 1, STATUS_NOT_FOUND);
+    issue(OP_INSERT, flow, 1, STATUS_DONE);
+    issue(OP_INSERT, partner, 1, STATUS_DONE);
+    repeat (4) issue_bad();
+    wait_quiet();
+    issue(OP_DELETE, partner, 1, STATUS_DONE);
+    issue(OP_DELETE, flow, 1, STATUS_DONE);
+    issue(OP_DELETE, flow, 1, STATUS_NOT_FOUND);
+    issue(OP_INSERT, flow, 1, STATUS_DONE);
+    wait_quiet();
+    issue(OP_FLUSH, flow, 1, STATUS_DONE);
+    issue(OP_INSERT, partner, 1, STATUS_DONE);
+    wait_quiet();
+    issue(OP_FLUSH, flow, 1, STATUS_DONE);
+    wait_quiet();
+  endtask
+
+  task automatic test_random_mix(longint cycles, int unsigned percent);
+    int unsigned target = CAPACITY * percent / 100;
+    repeat (4) hot.push_back(rng.random_flow(CFG.index_w));
+    lookup_mode   = LOOKUP_MIXED;
+    ready_percent = 75;
+    for (longint count = 0; count < cycles; count++) begin
+      @(posedge clk);
+      if (requests.size() < 2 && rng.chance(70)) issue_random(target);
+      if (count % 20000 == 19999) begin
+        wait_quiet();
+        $display("cycle %0d: %0d commands, occupancy %0d, stash %0d, %0d inserts full", cycle,
+                 board.commands, status.occupancy, status.stash_count, board.inserts_full);
+      end
+    end
+    wait_quiet();
+  endtask
+
+  task automatic test_full_stash();
+    flow_t flow = rng.random_flow(CFG.index_w);
+    flow_t other_flow;
+    lookup_mode = LOOKUP_WATCHED;
+    do
+      other_flow = rng.random_flow(CFG.index_w);
+    while (board.ordered.load[board.ordered.mask(
+        other_flow.index
+    )] != 0 || board.ordered.load[board.ordered.other(
+        other_flow.index, other_flow.fp
+    )] != 0 || board.ordered.mask(
+        other_flow.index
+    ) == board.ordered.mask(
+        flow.index
+    ) || board.ordered.other(
+        other_flow.index, other_flow.fp
+    ) == board.ordered.other(
+        flow.index, flow.fp
+    ) || board.ordered.mask(
+        other_flow.index
+    ) == board.ordered.other(
+        flow.index, flow.fp
+    ) || board.ordered.other(
+        other_flow.index, other_flow.fp
+    ) == board.ordered.mask(
+        flow.index
+    ));
+    watched = '{flow, other_flow};
+
+    // both buckets and then the whole stash take copies of one flow
+    for (int k = 0; k < 2 * SLOTS + CFG.stash_entries; k++) issue(OP_INSERT, flow, 1, STATUS_DONE);
+    issue(OP_INSERT, flow, 1, STATUS_FULL);
+    wait_quiet(8 * CFG.max_relocations);
+    if (int'(status.stash_count) + 1 < CFG.stash_entries)
+      board.fail($sformatf("full pair: stash_count %0d", status.stash_count));
+    issue(OP_INSERT, flow, 1, STATUS_FULL);
+    issue(OP_INSERT, other_flow, 1, STATUS_DONE);
+    issue(OP_DELETE, flow, 1, STATUS_DONE);
+    issue(OP_INSERT, flow, 1, STATUS_DONE);
+    issue(OP_INSERT, flow, 1, STATUS_FULL);
+    wait_quiet(8 * CFG.max_relocations);
+
+    // empty the pair again
+    for (int k = 0; k < 2 * SLOTS + CFG.stash_entries; k++) issue(OP_DELETE, flow, 1, STATUS_DONE);
+    issue(OP_DELETE, flow, 1, STATUS_NOT_FOUND);
+    wait_quiet(8 * CFG.max_relocations);
+    expect_stash(0, "emptied pair");
+
+    // whole filter: fill until inserts fail, then churn at the limit
+    lookup_mode = LOOKUP_MIXED;
+    for (int k = 0; k < CAPACITY + 4 * CFG.stash_entries; k++) begin
+      flow_t fresh = rng.random_flow(CFG.index_w);
+      issue(OP_INSERT, fresh);
+      live.push_back(fresh);
+      if (requests.size() > 2) wait_idle(0);
+    end
+    wait_quiet(8 * CFG.max_relocations);
+    $display("full filter: occupancy %0d of %0d, stash %0d, %0d inserts full", status.occupancy,
+             CAPACITY + CFG.stash_entries, status.stash_count, board.inserts_full);
+    if (board.inserts_full == 0) board.fail("filling past capacity never failed an insert");
+    for (int k = 0; k < 400; k++) begin
+      issue_random(CAPACITY + CFG.stash_entries);
+      if (requests.size() > 2) wait_idle(0);
+    end
+    wait_quiet(8 * CFG.max_relocations);
+  endtask
+
+  // Deletes of a flow whose copies fill a pair and the stash, so drain chains run
+  // with no free slot when each delete arrives
+  task automatic test_delete_drain();
+    for (int round = 0; round < 20; round++) begin
+      flow_t flow = rng.random_flow(CFG.index_w);
+      lookup_mode = LOOKUP_WATCHED;
+      watched = '{flow};
+      max_gap = 0;
+      for (int k = 0; k < 2 * SLOTS + CFG.stash_entries; k++) begin
+        issue(OP_INSERT, flow, 1, STATUS_DONE);
+      end
+      wait_idle(0);
+      if (round % 4 == 3) begin
+        // a flush must empty the stash while drains run
+        repeat (rng.below(48)) @(posedge clk);
+        issue(OP_FLUSH, '0, 1, STATUS_DONE);
+      end else begin
+        for (int k = 0; k < 2 * SLOTS + CFG.stash_entries; k++) begin
+          repeat (rng.below(48)) @(posedge clk);
+          issue(OP_DELETE, flow, 1, STATUS_DONE);
+          wait_idle(0);
+        end
+      end
+      issue(OP_DELETE, flow, 1, STATUS_NOT_FOUND);
+      wait_quiet(8 * CFG.max_relocations);
+      expect_stash(0, $sformatf("round %0d", round));
+      if (max_gap > GAP_BOUND)
+        board.fail($sformatf("round %0d: completion gap %0d above %0d", round, max_gap, GAP_BOUND));
+    end
+  endtask
+
+  task automatic test_delete_relocating();
+    wt_square square = new();
+    for (int delay = 0; delay < 12; delay++) begin
+      // every slot of the pair holds the same flow, so the victim is a copy of it
+      flow_t flow = rng.random_flow(CFG.index_w);
+      lookup_mode = LOOKUP_WATCHED;
+      watched = '{flow};
+      for (int k = 0; k < 2 * SLOTS; k++) issue(OP_INSERT, flow, 1, STATUS_DONE);
+      wait_idle();
+      issue(OP_INSERT, flow, 1, STATUS_DONE);
+      wait (cmd_valid == 1'b0);
+      repeat (delay) @(posedge clk);
+      issue(OP_DELETE, flow, 1, STATUS_DONE);
+      wait_quiet(8 * CFG.max_relocations);
+      expect_stash(0, $sformatf("victim delete, delay %0d", delay));
+      for (int k = 0; k < 2 * SLOTS; k++) issue(OP_DELETE, flow, 1, STATUS_DONE);
+      issue(OP_DELETE, flow, 1, STATUS_NOT_FOUND);
+      wait_quiet();
+
+      // the flow sits in a bucket while the chain it started moves others
+      if (!build_square(square)) begin
+        board.fail("no bucket square for this configuration");
+        return;
+      end
+      fill_square(square);
+      issue(OP_INSERT, square.x, 1, STATUS_DONE);
+      wait (cmd_valid == 1'b0);
+      repeat (delay) @(posedge clk);
+      issue(OP_DELETE, square.x, 1, STATUS_DONE);
+      issue(OP_DELETE, square.x, 1, STATUS_NOT_FOUND);
+      wait_quiet(8 * CFG.max_relocations);
+      expect_stash(0, $sformatf("bucket delete, delay %0d", delay));
+      issue(OP_FLUSH, '0, 1, STATUS_DONE);
+      wait_quiet();
+    end
+  endtask
+
+  task automatic test_flush_chain();
+    wt_square square = new();
+    for (int delay = 0; delay < 10; delay++) begin
+      flow_t fresh[$];
+      if (!build_square(square)) begin
+        board.fail("no bucket square for this configuration");
+        return;
+      end
+      lookup_mode = LOOKUP_WATCHED;
+      fill_square(square);
+      issue(OP_INSERT, square.x, 1, STATUS_DONE);
+      wait (cmd_valid == 1'b0);
+      repeat (delay) @(posedge clk);
+      issue(OP_FLUSH, '0, 1, STATUS_DONE);
+
+      // inserts right behind the flush, including flows it removed
+      for (int k = 0; k < 6; k++) fresh.push_back(rng.random_flow(CFG.index_w));
+      fresh.push_back(square.filler[0]);
+      fresh.push_back(square.x);
+      foreach (fresh[k]) begin
+        issue(OP_INSERT, fresh[k], 1, STATUS_DONE);
+        watched.push_back(fresh[k]);
+      end
+      wait_quiet(8 * CFG.max_relocations);
+      expect_stash(0, $sformatf("flush after %0d cycles", delay));
+      issue(OP_FLUSH, '0, 1, STATUS_DONE);
+      wait_quiet();
+    end
+  endtask
+
+  task automatic test_chain_wait();
+    wt_square square = new();
+    for (int delay = 0; delay < 10; delay++) begin
+      if (!build_square(square)) begin
+        board.fail("no bucket square for this configuration");
+        return;
+      end
+      lookup_mode = LOOKUP_WATCHED;
+      fill_square(square);
+
+      // y finds c and d full while the chain of x runs through them
+      issue(OP_INSERT, square.x, 1, STATUS_DONE);
+      issue(OP_INSERT, square.y, 1, STATUS_DONE);
+      if (delay % 2 == 0) begin
+        wait (cmd_valid == 1'b0);
+        repeat (delay / 2) @(posedge clk);
+        issue(OP_DELETE, square.y, 1, STATUS_DONE);
+        issue(OP_DELETE, square.y, 1, STATUS_NOT_FOUND);
+      end
+      wait_quiet(8 * CFG.max_relocations);
+      if (delay % 2 == 0) begin
+        lookup_mode = LOOKUP_NONE;
+        watched = '{square.y};
+        lookup_mode = LOOKUP_WATCHED;
+        repeat (64) @(posedge clk);
+      end
+      issue(OP_FLUSH, '0, 1, STATUS_DONE);
+      wait_quiet();
+    end
+  endtask
+
+  task automatic test_drain_wait();
+    int unsigned fill_limit = CAPACITY + 4 * CFG.stash_entries;
+    lookup_mode   = LOOKUP_MIXED;
+    ready_percent = 100;
+    for (int round = 0; round < 4; round++) begin
+      // fill until the stash passes the drain level or inserts fail
+      for (int k = 0; k < fill_limit; k++) begin
+        flow_t fresh = rng.random_flow(CFG.index_w);
+        issue(OP_INSERT, fresh);
+        live.push_back(fresh);
+        if (requests.size() > 2) wait_idle(0);
+        if (int'(status.stash_count) >= CFG.stash_drain_level || board.inserts_full > 0) break;
+      end
+
+      // back-to-back commands while drains run
+      max_gap = 0;
+      for (int k = 0; k < 300; k++) begin
+        if (rng.chance(55)) begin
+          flow_t fresh = rng.random_flow(CFG.index_w);
+          issue(OP_INSERT, fresh);
+          live.push_back(fresh);
+        end else if (live.size() > 0) begin
+          int position = rng.below(live.size());
+          issue(OP_DELETE, live[position]);
+          forget(position);
+        end
+        while (requests.size() > 1) @(posedge clk);
+      end
+      wait_quiet(8 * CFG.max_relocations);
+      $display("round %0d: longest gap between completions %0d cycles (bound %0d), stash %0d",
+               round, max_gap, GAP_BOUND, status.stash_count);
+      if (max_gap > GAP_BOUND)
+        board.fail($sformatf("completion gap %0d above %0d", max_gap, GAP_BOUND));
+      issue(OP_FLUSH, '0, 1, STATUS_DONE);
+      live.delete();
+      wait_quiet();
+    end
+  endtask
+
+  task automatic test_reset_mid();
+    for (int round = 0; round < 4; round++) begin
+      lookup_mode   = LOOKUP_MIXED;
+      ready_percent = 75;
+      for (int count = 0; count < 3000 + rng.below(3000); count++) begin
+        @(posedge clk);
+        if (requests.size() < 2 && rng.chance(50)) issue_random(CAPACITY * 9 / 10);
+      end
+
+      // commands and lookups stay valid through reset and meet its first cycle
+      keep_valid_in_reset = 1'b1;
+      live.delete();
+      requests.delete();
+      issue(OP_INSERT, rng.random_flow(CFG.index_w), 1, STATUS_DONE);
+      do_reset(2 + rng.below(5));
+      @(posedge clk);
+      keep_valid_in_reset = 1'b0;
+      wait_quiet();
+    end
+  endtask
+
+  task automatic fill_to_95(output longint fill_full);
+    longint started;
+    longint fill_latency;
+
+    // fill, back to back up to 85% and then at the command rate of the requirements
+    lookup_mode = LOOKUP_MIXED;
+    ready_percent = 100;
+    started = cycle;
+    for (int k = 0; k < FULL_TARGET; k++) begin
+      flow_t fresh = rng.random_flow(CFG.index_w);
+      issue(OP_INSERT, fresh);
+      live.push_back(fresh);
+      if (k < FAST_FILL) begin
+        while (requests.size() > 2) @(posedge clk);
+      end else repeat (CHURN_SPACING) @(posedge clk);
+      if (k % 50000 == 49999)
+        $display(
+            "fill: %0d inserts, occupancy %0d, stash %0d, %0d full, cycle %0d",
+            k + 1,
+            status.occupancy,
+            status.stash_count,
+            board.inserts_full,
+            cycle
+        );
+    end
+    wait_quiet(1000);
+    fill_full = board.inserts_full;
+    fill_latency = board.insert_latency_sum;
+    $display("MEASURE fill: %0d inserts in %0d cycles, %0d full (%0.5f%%), occupancy %0d (%0.2f%%)",
+             FULL_TARGET, cycle - started, fill_full, 100.0 * fill_full / FULL_TARGET,
+             status.occupancy, 100.0 * status.occupancy / CAPACITY);
+    $display("MEASURE fill: insert completion latency mean %0.1f max %0d cycles",
+             1.0 * fill_latency / FULL_TARGET, board.insert_latency_max);
+  endtask
+
+  task automatic test_full_95();
+    real rate;
+    real fail_rate;
+    longint fill_full;
+    longint churn_inserts;
+    longint churn_full;
+    longint all_inserts;
+    longint all_full;
+    bit insert_next;
+
+    fill_to_95(fill_full);
+
+    // absent flows
+    lookup_mode = LOOKUP_NONE;
+    repeat (LOOKUP_LATENCY + 4) @(posedge clk);
+    board.reset_counters();
+    absent_predicted = 0;
+    lookup_mode = LOOKUP_ABSENT;
+    repeat (int'(ABSENT_LOOKUPS)) @(posedge clk);
+    lookup_mode = LOOKUP_NONE;
+    repeat (LOOKUP_LATENCY + 4) @(posedge clk);
+    rate = 100.0 * board.hits / board.lookups;
+    $display(
+        "MEASURE false positives: %0d hits in %0d absent lookups, %0.4f%% (model %0d, limit 0.25%%, theory %0.4f%%)",
+        board.hits, board.lookups, rate, absent_predicted,
+        100.0 * 8.0 * status.occupancy / CAPACITY / 4095.0);
+    if (board.lookups < longint'(ABSENT_LOOKUPS)) board.fail("too few absent lookups answered");
+    if (rate > 0.25) board.fail("false-positive rate above 0.25%");
+
+    // churn at one command every 85 cycles under a lookup every cycle
+    board.reset_counters();
+    lookup_mode = LOOKUP_MIXED;
+    command_waits = 0;
+    longest_wait = 0;
+    outstanding_max = 0;
+    stash_sum = 0;
+    stash_cycles = 0;
+    stash_max = 0;
+    stash_rises = 0;
+    max_gap = 0;
+    insert_next = 1;
+    for (int count = 0; count < CHURN_CYCLES; count += CHURN_SPACING) begin
+      if (insert_next) begin
+        flow_t fresh = rng.random_flow(CFG.index_w);
+        issue(OP_INSERT, fresh);
+        live.push_back(fresh);
+      end else begin
+        int position = rng.below(live.size());
+        issue(OP_DELETE, live[position]);
+        forget(position);
+      end
+      insert_next = !insert_next;
+      repeat (CHURN_SPACING) @(posedge clk);
+    end
+    wait_quiet(1000);
+    churn_inserts = board.inserts_done + board.inserts_full;
+    churn_full = board.inserts_full;
+    $display("MEASURE churn: %0d commands in %0d cycles, %0d inserts, %0d full", board.commands,
+             CHURN_CYCLES, churn_inserts, churn_full);
+    $display(
+        "MEASURE churn: %0d lookups answered, %0d cycles with a command waiting on cmd_ready, longest wait %0d cycles (bound %0d), at most %0d outstanding (bound %0d)",
+        board.lookups, command_waits, longest_wait, CHURN_SPACING - 1, outstanding_max,
+        CHURN_OUTSTANDING_BOUND);
+    $display(
+        "MEASURE churn: insert completion latency mean %0.1f max %0d cycles, longest completion gap %0d",
+        1.0 * board.insert_latency_sum / churn_inserts, board.insert_latency_max, max_gap);
+    $display(
+        "MEASURE churn: stash_count max %0d mean %0.3f, %0d rises (parked victims, failed drains included)",
+        stash_max, 1.0 * stash_sum / stash_cycles, stash_rises);
+
+    if (longest_wait >= longint'(CHURN_SPACING))
+      board.fail("churn: a command was still waiting when the next one arrived");
+    if (outstanding_max > CHURN_OUTSTANDING_BOUND)
+      board.fail("churn: more commands outstanding than the bound");
+
+    stash_cycles = -1;
+    all_inserts = churn_inserts + FILL_INSERTS;
+    all_full = fill_full + churn_full;
+    fail_rate = real'(all_full) / real'(all_inserts);
+    $display("MEASURE insert failures at 95%%: %0d in %0d inserts (%0.6f%%, limit 0.01%%)",
+             all_full, all_inserts, 100.0 * fail_rate);
+    if (fail_rate > 1.0e-4) board.fail("insert failures above 1 in 10,000");
+  endtask
+
+  // Inserts only at the command rate of the requirements, from 95% upwards
+  task automatic test_full_insert_only();
+    longint fill_full;
+    longint only_inserts;
+    longint only_full;
+
+    fill_to_95(fill_full);
+    if (fill_full != 0) board.fail("inserts failed during the fill");
+
+    board.reset_counters();
+    command_waits = 0;
+    longest_wait = 0;
+    outstanding_max = 0;
+    stash_cycles = 0;
+    stash_max = 0;
+    stash_sum = 0;
+    for (int count = 0; count < CHURN_CYCLES; count += CHURN_SPACING) begin
+      flow_t fresh = rng.random_flow(CFG.index_w);
+      issue(OP_INSERT, fresh);
+      live.push_back(fresh);
+      repeat (CHURN_SPACING) @(posedge clk);
+    end
+    wait_quiet(1000);
+    $display(
+        "MEASURE insert-only: %0d inserts in %0d cycles, %0d full, occupancy %0d (%0.2f%%), stash_count max %0d mean %0.3f",
+        board.inserts_done + board.inserts_full, CHURN_CYCLES, board.inserts_full, status.occupancy,
+        100.0 * status.occupancy / CAPACITY, stash_max, 1.0 * stash_sum / stash_cycles);
+    $display(
+        "MEASURE insert-only: %0d cycles with a command waiting on cmd_ready, longest wait %0d cycles, at most %0d outstanding",
+        command_waits, longest_wait, outstanding_max);
+    if (longest_wait >= longint'(CHURN_SPACING))
+      board.fail("insert-only: a command was still waiting when the next one arrived");
+    if (outstanding_max > CHURN_OUTSTANDING_BOUND)
+      board.fail("insert-only: more commands outstanding than the bound");
+    only_inserts = board.inserts_done + board.inserts_full;
+    only_full = board.inserts_full;
+    if (only_full * 10000 > only_inserts) board.fail("insert-only failures above 1 in 10,000");
+
+    stash_cycles = -1;
+  endtask
+
+  // Back-to-back inserts to 95%, far above the command rate of the requirements
+  task automatic test_full_burst();
+    lookup_mode = LOOKUP_MIXED;
+    ready_percent = 100;
+    stash_cycles = 0;
+    stash_max = 0;
+    for (int k = 0; k < FULL_TARGET; k++) begin
+      flow_t fresh = rng.random_flow(CFG.index_w);
+      issue(OP_INSERT, fresh);
+      live.push_back(fresh);
+      while (requests.size() > 2) @(posedge clk);
+    end
+    wait_quiet(1000);
+    $display(
+        "MEASURE burst fill: %0d inserts in %0d cycles, %0d full (%0.4f%%), stash_count max %0d",
+        FULL_TARGET, cycle, board.inserts_full, 100.0 * board.inserts_full / FULL_TARGET,
+        stash_max);
+    stash_cycles = -1;
+  endtask
+
+  task automatic finish_test(string reason);
+    board.check_events();
+    if (ready_low_with_room != 0)
+      $display(
+          "NOTE cmd_ready was low in %0d cycles with two or more FIFO entries free",
+          ready_low_with_room
+      );
+    if (board.errors == 0 && reason == "")
+      $display("PASS wt_filter_tb config %0d test %s", CONFIG, test_name);
+    else
+      $display(
+          "FAIL wt_filter_tb config %0d test %s: %0d errors %s",
+          CONFIG,
+          test_name,
+          board.errors,
+          reason
+      );
+    $finish;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "cmd_basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 200000;
+    if (!$value$plusargs("target=%d", target_percent)) target_percent = 95;
+    if (!$value$plusargs("hot=%d", hot_percent)) hot_percent = 0;
+    board = new(CFG);
+    rng = new(seed);
+    lookup_mode = LOOKUP_NONE;
+    ready_percent = 100;
+    stall_until = 0;
+    keep_valid_in_reset = 1'b0;
+    next_tag = '0;
+    cycle = 0;
+    current_wait = 0;
+    longest_wait = 0;
+    max_gap = 0;
+    last_completion = 0;
+    stash_cycles = -1;
+    command_waits = 0;
+    ready_low_with_room = 0;
+    watch_position = 0;
+    reset_flush = 1'b0;
+    cmd = '0;
+    lookup_req = '0;
+    lookup_valid = 1'b0;
+    cmd_valid = 1'b0;
+    cpl_ready = 1'b0;
+    rst_n = 1'b0;
+    $display("wt_filter_tb config %0d index_w %0d stash %0d test %s seed %0d", CONFIG, CFG.index_w,
+             CFG.stash_entries, test_name, seed);
+    do_reset(4);
+    repeat (2) @(posedge clk);
+
+    case (test_name)
+      "cmd_basic": test_cmd_basic();
+      "random_mix": test_random_mix(run_cycles, target_percent);
+      "full_stash": test_full_stash();
+      "delete_relocating": test_delete_relocating();
+      "delete_drain": test_delete_drain();
+      "flush_chain": test_flush_chain();
+      "chain_wait": test_chain_wait();
+      "drain_wait": test_drain_wait();
+      "reset_mid": test_reset_mid();
+      "full_95": test_full_95();
+      "full_burst": test_full_burst();
+      "full_insert_only": test_full_insert_only();
+      default: board.fail({"unknown test ", test_name});
+    endcase
+    wait_quiet();
+    finish_test("");
+  end
+
+  // port protocol
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> ##(L_LOOKUP) hit_valid)
+  else board.fail("lookup without a response");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl
+  ))
+  else board.fail("stalled completion changed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   int'(status.stash_count) <= CFG.stash_entries)
+  else board.fail("stash count above the stash size");
+
+endmodule
