@@ -1,0 +1,91 @@
+// Bucket banks of the cuckoo filter and their port selection
+module wt_cuckoo_banks #(
+    parameter wt_synp_pkg::wt_synp_cfg_t CFG = wt_synp_pkg::WT_CFG_FULL,
+    localparam int unsigned GROUPS = 2,
+    localparam int unsigned BANKS = wt_synp_pkg::BANKS_PER_GROUP,
+    localparam int unsigned BANK_SEL_W = wt_synp_pkg::BANK_SEL_W,
+    localparam int unsigned WORD_W = wt_synp_pkg::WORD_W,
+    localparam int unsigned WORD_AW = CFG.index_w - 5
+) (
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic [    GROUPS-1:0]                              lookup_rd_valid,
+    input  logic [    GROUPS-1:0][BANK_SEL_W-1:0]              lookup_rd_bank,
+    input  logic [    GROUPS-1:0][   WORD_AW-1:0]              lookup_rd_addr,
+    input  logic [    GROUPS-1:0]                              maint_rd_valid,
+    input  logic [    GROUPS-1:0][BANK_SEL_W-1:0]              maint_rd_bank,
+    input  logic [    GROUPS-1:0][   WORD_AW-1:0]              maint_rd_addr,
+    input  logic                                               maint_wr_valid,
+    input  logic                                               maint_wr_group,
+    input  logic [BANK_SEL_W-1:0]                              maint_wr_bank,
+    input  logic [   WORD_AW-1:0]                              maint_wr_addr,
+    input  logic [    WORD_W-1:0]                              maint_wr_data,
+    input  logic [    GROUPS-1:0][     BANKS-1:0]              sweep_wr_valid,
+    input  logic [    GROUPS-1:0][     BANKS-1:0][WORD_AW-1:0] sweep_wr_addr,
+    output logic [    GROUPS-1:0][     BANKS-1:0][ WORD_W-1:0] rd_data
+);
+
+  localparam int unsigned DEPTH = 2 ** WORD_AW;
+
+  logic [GROUPS-1:0][BANKS-1:0] lookup_hold;
+  logic [GROUPS-1:0][BANKS-1:0] maint_read;
+  logic [GROUPS-1:0][BANKS-1:0] maint_write;
+  logic [WORD_W-1:0] write_data;
+
+  // the sweep writes zeros while no engine writes
+  assign write_data = maint_wr_valid ? maint_wr_data : '0;
+
+  if (CFG.index_w < 6 || CFG.index_w > wt_synp_pkg::INDEX_W) begin : g_width_check
+    $error("wt_cuckoo_banks needs index_w between 6 and INDEX_W");
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      logic bank_en;
+      logic bank_we;
+      logic [WORD_AW-1:0] bank_addr;
+
+      localparam logic [BANK_SEL_W-1:0] BANK_ID = BANK_SEL_W'(unsigned'(b));
+      localparam logic GROUP_ID = 1'(unsigned'(g));
+
+      assign lookup_hold[g][b] = lookup_rd_valid[g] && (lookup_rd_bank[g] == BANK_ID);
+      assign maint_read[g][b] = maint_rd_valid[g] && (maint_rd_bank[g] == BANK_ID);
+      assign maint_write[g][b] = maint_wr_valid && (maint_wr_group == GROUP_ID)
+          && (maint_wr_bank == BANK_ID);
+
+      assign bank_en = lookup_hold[g][b] || maint_read[g][b] || maint_write[g][b]
+          || sweep_wr_valid[g][b];
+      assign bank_we = !lookup_hold[g][b] && !maint_read[g][b]
+          && (maint_write[g][b] || sweep_wr_valid[g][b]);
+
+      always_comb begin
+        if (lookup_hold[g][b]) bank_addr = lookup_rd_addr[g];
+        else if (maint_read[g][b]) bank_addr = maint_rd_addr[g];
+        else if (maint_write[g][b]) bank_addr = maint_wr_addr;
+        else bank_addr = sweep_wr_addr[g][b];
+      end
+
+      wt_ram_sp #(
+          .WIDTH(WORD_W),
+          .DEPTH(DEPTH)
+      ) u_ram (
+          .clk    (clk),
+          .en     (bank_en),
+          .wr_en  (bank_we),
+          .addr   (bank_addr),
+          .wr_data(write_data),
+          .rd_data(rd_data[g][b])
+      );
+
+      // one access a bank a cycle
+      a_one_access :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          {lookup_hold[g][b], maint_read[g][b], maint_write[g][b], sweep_wr_valid[g][b]}
+      ));
+      a_no_write_under_lookup :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lookup_hold[g][b] |-> !maint_write[g][b] && !sweep_wr_valid[g][b]);
+    end
+  end
+
+endmodule

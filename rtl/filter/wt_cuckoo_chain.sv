@@ -1,0 +1,391 @@
+// Relocation chain and stash drain engine of the cuckoo filter.
+// A step reads the bucket the victim goes to next and either places it in a free slot, parks it in
+// the reserved stash entry, or swaps it for another fingerprint. On a swap we write the word and
+// issue the read for the new victim on the same edge. A drain places a stash entry like an insert.
+module wt_cuckoo_chain #(
+    parameter wt_synp_pkg::wt_synp_cfg_t CFG = wt_synp_pkg::WT_CFG_FULL,
+    localparam int unsigned GROUPS = 2,
+    localparam int unsigned INDEX_W = wt_synp_pkg::INDEX_W,
+    localparam int unsigned FP_W = wt_synp_pkg::FP_W,
+    localparam int unsigned SLOTS = wt_synp_pkg::SLOTS,
+    localparam int unsigned SLOT_SEL_W = $clog2(SLOTS),
+    localparam int unsigned BANKS = wt_synp_pkg::BANKS_PER_GROUP,
+    localparam int unsigned BANK_SEL_W = wt_synp_pkg::BANK_SEL_W,
+    localparam int unsigned WORD_W = wt_synp_pkg::WORD_W,
+    localparam int unsigned WORD_AW = CFG.index_w - 5,
+    localparam int unsigned WORD_ID_W = BANK_SEL_W + WORD_AW,
+    localparam int unsigned ENTRIES = CFG.stash_entries,
+    localparam int unsigned SEL_W = $clog2(ENTRIES),
+    localparam int unsigned COUNT_W = $clog2(ENTRIES + 1)
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  kill,
+    input  logic                                  lock,
+    input  logic                                  waiting,
+    input  logic                                  insert_pending,
+    input  logic                                  command_done,
+    input  logic                                  start,
+    input  logic [   INDEX_W-1:0]                 start_target,
+    input  logic                                  start_placed_group,
+    input  logic [   INDEX_W-1:0]                 start_placed_index,
+    input  logic [SLOT_SEL_W-1:0]                 start_placed_slot,
+    input  logic                                  victim_removed,
+    input  logic                                  entry_removed,
+    input  logic [     SEL_W-1:0]                 entry_removed_sel,
+    input  logic [   ENTRIES-1:0]                 stash_used,
+    input  logic [   ENTRIES-1:0][   INDEX_W-1:0] stash_index,
+    input  logic [   ENTRIES-1:0][      FP_W-1:0] stash_fp,
+    input  logic [   COUNT_W-1:0]                 stash_count,
+    input  logic [      FP_W-1:0]                 victim_fp,
+    input  logic [    GROUPS-1:0][     BANKS-1:0] lookup_busy,
+    output logic [    GROUPS-1:0]                 rd_valid,
+    output logic [    GROUPS-1:0][BANK_SEL_W-1:0] rd_bank,
+    output logic [    GROUPS-1:0][   WORD_AW-1:0] rd_addr,
+    input  logic [    GROUPS-1:0][    WORD_W-1:0] rd_word,
+    output logic                                  wr_valid,
+    output logic                                  wr_group,
+    output logic [BANK_SEL_W-1:0]                 wr_bank,
+    output logic [   WORD_AW-1:0]                 wr_addr,
+    output logic [    WORD_W-1:0]                 wr_data,
+    output logic [    GROUPS-1:0]                 acquire,
+    output logic [    GROUPS-1:0]                 release_word,
+    output logic [    GROUPS-1:0][ WORD_ID_W-1:0] request_word,
+    input  logic [    GROUPS-1:0]                 blocked,
+    output logic                                  victim_load,
+    output logic [   INDEX_W-1:0]                 victim_load_index,
+    output logic [      FP_W-1:0]                 victim_load_fp,
+    output logic                                  place,
+    output logic                                  park,
+    output logic                                  drain_place,
+    output logic                                  drain_start,
+    output logic [     SEL_W-1:0]                 drain_sel,
+    output logic                                  busy
+);
+
+  localparam int unsigned IW = CFG.index_w;
+  localparam int unsigned BUCKET_W = wt_synp_pkg::BUCKET_W;
+  localparam int unsigned STEP_W = $clog2(CFG.max_relocations + 1);
+  localparam logic [15:0] LFSR_TAPS = 16'hB400;
+  localparam logic [15:0] LFSR_SEED = 16'h5EED;
+
+  typedef enum logic [2:0] {
+    CH_IDLE,
+    CH_PAIR,
+    CH_ISSUE,
+    CH_DATA,
+    CH_DECIDE,
+    CH_WRITE
+  } chain_state_e;
+
+  typedef enum logic [1:0] {
+    DO_PLACE,
+    DO_PARK,
+    DO_SWAP
+  } action_e;
+
+  chain_state_e state;
+  logic draining;
+  logic [FP_W-1:0] drain_fp;
+  logic [INDEX_W-1:0] drain_index;
+  logic [GROUPS-1:0][INDEX_W-1:0] pair;
+  logic [STEP_W-1:0] steps;
+  logic [GROUPS-1:0] placed_valid;
+  logic [GROUPS-1:0][INDEX_W-1:0] placed_index;
+  logic [GROUPS-1:0][SLOT_SEL_W-1:0] placed_slot;
+  logic [GROUPS-1:0][WORD_W-1:0] word;
+  logic [15:0] lfsr;
+  logic [SEL_W-1:0] drain_pointer;
+
+  // drain choice
+  logic drain_go;
+  logic drain_passed;
+  logic [ENTRIES-1:0] drain_after;
+  logic [SEL_W-1:0] drain_pick;
+
+  // read issue
+  logic target_group;
+  logic next_group_sel;
+  logic [GROUPS-1:0][INDEX_W-1:0] read_index;
+  logic [GROUPS-1:0] want_read;
+  logic issue_go;
+  logic next_go;
+  logic abort;
+
+  // decision
+  logic [GROUPS-1:0][BUCKET_W-1:0] bucket;
+  logic [GROUPS-1:0][SLOTS-1:0][FP_W-1:0] slot;
+  logic [GROUPS-1:0][SLOTS-1:0] slot_empty;
+  logic [GROUPS-1:0][2:0] empty_count;
+  logic [GROUPS-1:0][SLOT_SEL_W-1:0] empty_slot;
+  logic [FP_W-1:0] moving_fp;
+  logic swap_group;
+  logic [SLOT_SEL_W-1:0] swap_slot;
+  logic [SLOTS-1:0][INDEX_W-1:0] slot_alt;
+  action_e next_action;
+  logic next_group;
+  logic [SLOT_SEL_W-1:0] next_slot;
+  logic [WORD_W-1:0] next_word;
+
+  action_e action;
+  logic action_group;
+  logic [SLOT_SEL_W-1:0] action_slot;
+  logic [WORD_W-1:0] action_word;
+  logic [FP_W-1:0] action_evicted;
+  logic [INDEX_W-1:0] action_next_target;
+
+  logic commit;
+  logic writes_bank;
+
+  assign busy = (state != CH_IDLE);
+  assign abort = kill || victim_removed
+      || (draining && entry_removed && (entry_removed_sel == drain_sel));
+
+  // rotating pick over used entries
+  always_comb begin
+    drain_pick = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      drain_after[e] = stash_used[e] && (SEL_W'(e) >= drain_pointer);
+    end
+    for (int unsigned e = ENTRIES; e > 0; e--) begin
+      if (stash_used[e-1]) drain_pick = SEL_W'(e - 1);
+    end
+    for (int unsigned e = ENTRIES; e > 0; e--) begin
+      if (drain_after[e-1]) drain_pick = SEL_W'(e - 1);
+    end
+  end
+
+  // A drain goes ahead of a waiting command only with a full enough stash, never ahead of an
+  // insert, and only once until a command completes, so no command waits behind two chains.
+  assign drain_go = (state == CH_IDLE) && !start && !kill && !lock && (stash_used != '0)
+      && (!waiting || ((stash_count >= COUNT_W'(CFG.stash_drain_level)) && !insert_pending
+      && !drain_passed));
+
+  // reads, either the victim's next bucket or both buckets of a drained entry
+  assign want_read = draining ? 2'b11 : {target_group, !target_group};
+  assign next_group_sel = !action_group;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_port
+    assign read_index[g] = ((state == CH_WRITE) && (next_group_sel == 1'(unsigned'(g)))) ?
+        action_next_target : pair[g];
+    assign rd_bank[g] = read_index[g][BANK_SEL_W-1:0];
+    assign rd_addr[g] = WORD_AW'(read_index[g] >> 4);
+    assign request_word[g] = {rd_bank[g], rd_addr[g]};
+  end
+
+  always_comb begin
+    issue_go = !kill;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      if (want_read[g] && (lookup_busy[g][rd_bank[g]] || blocked[g])) issue_go = 1'b0;
+    end
+  end
+
+  // the swap write and the next read always sit in different groups
+  assign writes_bank = (action == DO_PLACE) || (action == DO_SWAP);
+  assign wr_group = action_group;
+  assign wr_bank = pair[action_group][BANK_SEL_W-1:0];
+  assign wr_addr = WORD_AW'(pair[action_group] >> 4);
+  assign wr_data = action_word;
+  // removals by the command engine only happen under lock, so only kill can cut a commit
+  assign commit = (state == CH_WRITE) && !kill && !lock
+      && (!writes_bank || !lookup_busy[wr_group][wr_bank]);
+  assign wr_valid = commit && writes_bank;
+  assign next_go = commit && (action == DO_SWAP)
+      && !lookup_busy[next_group_sel][rd_bank[next_group_sel]] && !blocked[next_group_sel];
+
+  always_comb begin
+    rd_valid = '0;
+    if ((state == CH_ISSUE) && issue_go) rd_valid = want_read;
+    if (next_go) rd_valid[next_group_sel] = 1'b1;
+  end
+
+  // acquire wins over the release of the same group
+  assign acquire = abort ? '0 : rd_valid;
+  assign release_word = (abort || commit) ? '1 : '0;
+
+  // slot view
+  assign moving_fp = draining ? drain_fp : victim_fp;
+  assign swap_group = draining ? lfsr[2] : target_group;
+
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      bucket[g] = pair[g][3] ? word[g][WORD_W-1:BUCKET_W] : word[g][BUCKET_W-1:0];
+      empty_count[g] = '0;
+      empty_slot[g] = '0;
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        slot[g][s] = bucket[g][s*FP_W+:FP_W];
+        slot_empty[g][s] = (slot[g][s] == '0);
+        empty_count[g] = empty_count[g] + 3'(slot_empty[g][s]);
+      end
+      for (int unsigned s = SLOTS; s > 0; s--) begin
+        if (slot_empty[g][s-1]) empty_slot[g] = SLOT_SEL_W'(s - 1);
+      end
+    end
+  end
+
+  // never swap out the fingerprint this chain placed last in the same bucket
+  always_comb begin
+    swap_slot = lfsr[SLOT_SEL_W-1:0];
+    if (placed_valid[swap_group] && (placed_index[swap_group] == pair[swap_group])
+        && (placed_slot[swap_group] == swap_slot)) begin
+      swap_slot = swap_slot + SLOT_SEL_W'(1'b1);
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_alt
+    assign slot_alt[s] = wt_synp_pkg::wt_alt_index(pair[swap_group], slot[swap_group][s], IW);
+  end
+
+  always_comb begin
+    next_action = DO_SWAP;
+    next_group  = swap_group;
+    next_slot   = swap_slot;
+    if (draining) begin
+      if ((empty_count[0] != '0) || (empty_count[1] != '0)) begin
+        next_action = DO_PLACE;
+        next_group = (empty_count[1] > empty_count[0])
+            || ((empty_count[1] == empty_count[0]) && drain_index[IW-1]);
+        next_slot = empty_slot[next_group];
+      end
+    end else if (empty_count[target_group] != '0) begin
+      next_action = DO_PLACE;
+      next_slot   = empty_slot[target_group];
+    end else if (steps == STEP_W'(CFG.max_relocations)) begin
+      next_action = DO_PARK;
+    end
+  end
+
+  // word written back, one slot changed
+  always_comb begin
+    logic [BUCKET_W-1:0] new_bucket;
+    new_bucket = bucket[next_group];
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (SLOT_SEL_W'(s) == next_slot) new_bucket[s*FP_W+:FP_W] = moving_fp;
+    end
+    next_word = pair[next_group][3] ? {new_bucket, word[next_group][BUCKET_W-1:0]}
+        : {word[next_group][WORD_W-1:BUCKET_W], new_bucket};
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == CH_DECIDE) begin
+      action_group <= next_group;
+      action_slot <= next_slot;
+      action_evicted <= slot[next_group][next_slot];
+      action_next_target <= slot_alt[next_slot];
+      action_word <= next_word;
+    end
+    if (state == CH_DATA) word <= rd_word;
+  end
+
+  // stash and victim updates on the write edge
+  assign victim_load = commit && (action == DO_SWAP);
+  assign victim_load_index = pair[action_group];
+  assign victim_load_fp = action_evicted;
+  assign place = commit && (action == DO_PLACE) && !draining;
+  assign park = commit && (action == DO_PARK);
+  assign drain_place = commit && (action == DO_PLACE) && draining;
+  assign drain_start = commit && (action == DO_SWAP) && draining;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= CH_IDLE;
+      action <= DO_PLACE;
+      draining <= 1'b0;
+      drain_sel <= '0;
+      drain_pointer <= '0;
+      drain_index <= '0;
+      drain_fp <= '0;
+      pair <= '0;
+      target_group <= 1'b0;
+      steps <= '0;
+      placed_valid <= '0;
+      placed_index <= '0;
+      placed_slot <= '0;
+    end else begin
+      if (state == CH_DECIDE) action <= next_action;
+      case (state)
+        CH_IDLE: begin
+          if (start) begin
+            state <= CH_ISSUE;
+            draining <= 1'b0;
+            steps <= STEP_W'(1'b1);
+            target_group <= start_target[IW-1];
+            pair[start_target[IW-1]] <= start_target;
+            pair[!start_target[IW-1]] <= start_placed_index;
+            placed_valid <= '0;
+            placed_valid[start_placed_group] <= 1'b1;
+            placed_index[start_placed_group] <= start_placed_index;
+            placed_slot[start_placed_group] <= start_placed_slot;
+          end else if (drain_go) begin
+            state <= CH_PAIR;
+            draining <= 1'b1;
+            drain_sel <= drain_pick;
+            drain_pointer <= drain_pick + SEL_W'(1'b1);
+            drain_index <= stash_index[drain_pick];
+            drain_fp <= stash_fp[drain_pick];
+            steps <= '0;
+            placed_valid <= '0;
+          end
+        end
+        CH_PAIR: begin
+          state <= abort ? CH_IDLE : CH_ISSUE;
+          pair[0] <= drain_index[IW-1] ? wt_synp_pkg::wt_alt_index(
+              drain_index, drain_fp, IW
+          ) : drain_index;
+          pair[1] <= drain_index[IW-1] ? drain_index : wt_synp_pkg::wt_alt_index(
+              drain_index, drain_fp, IW
+          );
+        end
+        CH_ISSUE: begin
+          if (abort) state <= CH_IDLE;
+          else if (issue_go) state <= CH_DATA;
+        end
+        CH_DATA:   state <= abort ? CH_IDLE : CH_DECIDE;
+        CH_DECIDE: state <= abort ? CH_IDLE : CH_WRITE;
+        CH_WRITE: begin
+          if (abort) begin
+            state <= CH_IDLE;
+          end else if (commit) begin
+            if (action == DO_SWAP) begin
+              state <= next_go ? CH_DATA : CH_ISSUE;
+              draining <= 1'b0;
+              steps <= steps + STEP_W'(1'b1);
+              target_group <= next_group_sel;
+              pair[next_group_sel] <= action_next_target;
+              placed_valid[action_group] <= 1'b1;
+              placed_index[action_group] <= pair[action_group];
+              placed_slot[action_group] <= action_slot;
+            end else begin
+              state <= CH_IDLE;
+              draining <= 1'b0;
+            end
+          end
+        end
+        default:   state <= CH_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_passed <= 1'b0;
+    else if (drain_go && waiting) drain_passed <= 1'b1;
+    else if (command_done || !waiting) drain_passed <= 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lfsr <= LFSR_SEED;
+    else lfsr <= {1'b0, lfsr[15:1]} ^ (lfsr[0] ? LFSR_TAPS : '0);
+  end
+
+  // step bounds
+  a_steps_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) steps <= STEP_W'(CFG.max_relocations));
+  a_no_drain_past_insert :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_go |-> !insert_pending);
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> (state == CH_IDLE));
+  a_write_other_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid != '0 && wr_valid && !draining |-> !rd_valid[wr_group]);
+
+endmodule

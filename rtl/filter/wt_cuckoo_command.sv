@@ -1,0 +1,440 @@
+// Command engine of the cuckoo filter.
+// We run one command at a time: an insert or delete reads both buckets, decides while chain
+// updates are held off, and writes one word back. An insert that needs the busy chain drops its
+// words and reads again when the chain ends. A flush stops the chain, sweeps the banks and clears
+// the stash, and reset starts with one.
+module wt_cuckoo_command #(
+    parameter wt_synp_pkg::wt_synp_cfg_t CFG = wt_synp_pkg::WT_CFG_FULL,
+    parameter type cmd_t = wt_synp_pkg::wt_cmd_t,
+    parameter type cpl_t = wt_synp_pkg::wt_cpl_t,
+    parameter type insert_ev_t = wt_synp_pkg::wt_insert_ev_t,
+    localparam int unsigned GROUPS = 2,
+    localparam int unsigned INDEX_W = wt_synp_pkg::INDEX_W,
+    localparam int unsigned FP_W = wt_synp_pkg::FP_W,
+    localparam int unsigned SLOTS = wt_synp_pkg::SLOTS,
+    localparam int unsigned SLOT_SEL_W = $clog2(SLOTS),
+    localparam int unsigned BANKS = wt_synp_pkg::BANKS_PER_GROUP,
+    localparam int unsigned BANK_SEL_W = wt_synp_pkg::BANK_SEL_W,
+    localparam int unsigned WORD_W = wt_synp_pkg::WORD_W,
+    localparam int unsigned WORD_AW = CFG.index_w - 5,
+    localparam int unsigned WORD_ID_W = BANK_SEL_W + WORD_AW,
+    localparam int unsigned OCCUPANCY_W = wt_synp_pkg::OCCUPANCY_W,
+    localparam int unsigned ENTRIES = CFG.stash_entries,
+    localparam int unsigned SEL_W = $clog2(ENTRIES)
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         cmd_valid,
+    output logic                                         cmd_ready,
+    input  cmd_t                                         cmd,
+    input  logic                                         cpl_room,
+    output logic                                         cpl_push,
+    output cpl_t                                         cpl_data,
+    output logic                                         insert_valid,
+    output insert_ev_t                                   insert_ev,
+    output logic                                         flush_busy,
+    output logic                                         flush_done,
+    output logic                                         trusted,
+    output logic       [OCCUPANCY_W-1:0]                 occupancy,
+    output logic                                         lock,
+    output logic                                         waiting,
+    output logic                                         insert_pending,
+    output logic                                         command_done,
+    output logic                                         kill,
+    output logic                                         sweep_start,
+    input  logic                                         sweep_done,
+    output logic                                         stash_clear,
+    input  logic                                         chain_busy,
+    output logic                                         chain_start,
+    output logic       [    INDEX_W-1:0]                 chain_target,
+    output logic                                         chain_placed_group,
+    output logic       [    INDEX_W-1:0]                 chain_placed_index,
+    output logic       [ SLOT_SEL_W-1:0]                 chain_placed_slot,
+    input  logic       [     GROUPS-1:0][     BANKS-1:0] lookup_busy,
+    input  logic       [     GROUPS-1:0]                 chain_rd_valid,
+    input  logic       [     GROUPS-1:0][BANK_SEL_W-1:0] chain_rd_bank,
+    input  logic                                         chain_wr_valid,
+    input  logic                                         chain_wr_group,
+    input  logic       [ BANK_SEL_W-1:0]                 chain_wr_bank,
+    output logic       [     GROUPS-1:0]                 rd_valid,
+    output logic       [     GROUPS-1:0][BANK_SEL_W-1:0] rd_bank,
+    output logic       [     GROUPS-1:0][   WORD_AW-1:0] rd_addr,
+    input  logic       [     GROUPS-1:0][    WORD_W-1:0] rd_word,
+    output logic                                         wr_valid,
+    output logic                                         wr_group,
+    output logic       [ BANK_SEL_W-1:0]                 wr_bank,
+    output logic       [    WORD_AW-1:0]                 wr_addr,
+    output logic       [     WORD_W-1:0]                 wr_data,
+    output logic       [     GROUPS-1:0]                 acquire,
+    output logic       [     GROUPS-1:0]                 release_word,
+    output logic       [     GROUPS-1:0][ WORD_ID_W-1:0] request_word,
+    input  logic       [     GROUPS-1:0]                 blocked,
+    input  logic       [    ENTRIES-1:0]                 stash_used,
+    input  logic       [    ENTRIES-1:0][   INDEX_W-1:0] stash_index,
+    input  logic       [    ENTRIES-1:0][      FP_W-1:0] stash_fp,
+    input  logic                                         stash_full,
+    input  logic                                         victim_valid,
+    input  logic       [    INDEX_W-1:0]                 victim_index,
+    input  logic       [       FP_W-1:0]                 victim_fp,
+    output logic                                         victim_remove,
+    output logic                                         entry_remove,
+    output logic       [      SEL_W-1:0]                 entry_sel,
+    output logic                                         stash_chain_start,
+    output logic       [    INDEX_W-1:0]                 new_victim_index,
+    output logic       [       FP_W-1:0]                 new_victim_fp
+);
+
+  localparam int unsigned IW = CFG.index_w;
+  localparam int unsigned BUCKET_W = wt_synp_pkg::BUCKET_W;
+  localparam logic [INDEX_W-1:0] INDEX_MASK = INDEX_W'((1 << IW) - 1);
+  localparam logic [15:0] LFSR_TAPS = 16'hB400;
+  localparam logic [15:0] LFSR_SEED = 16'hACE1;
+
+  typedef enum logic [3:0] {
+    CMD_FLUSH,
+    CMD_SWEEP,
+    CMD_IDLE,
+    CMD_PAIR,
+    CMD_ISSUE,
+    CMD_DATA,
+    CMD_DECIDE,
+    CMD_COMMIT,
+    CMD_WAIT
+  } cmd_state_e;
+
+  typedef enum logic [2:0] {
+    DO_WRITE,
+    DO_DISPLACE,
+    DO_VICTIM,
+    DO_STASH,
+    DO_FULL,
+    DO_NOT_FOUND,
+    DO_WAIT
+  } action_e;
+
+  cmd_state_e state;
+  cmd_t current;
+  logic reset_flush;
+  logic [15:0] lfsr;
+
+  // pair, ordered by group
+  logic is_insert;
+  logic is_delete;
+  logic is_bad;
+  logic [INDEX_W-1:0] current_index;
+  logic [INDEX_W-1:0] current_alt;
+  logic [GROUPS-1:0][INDEX_W-1:0] pair;
+  logic [GROUPS-1:0][WORD_W-1:0] word;
+
+  // decision
+  logic [GROUPS-1:0][BUCKET_W-1:0] bucket;
+  logic [GROUPS-1:0][SLOTS-1:0][FP_W-1:0] slot;
+  logic [GROUPS-1:0][SLOTS-1:0] slot_empty;
+  logic [GROUPS-1:0][SLOTS-1:0] slot_match;
+  logic [GROUPS-1:0][2:0] empty_count;
+  logic [GROUPS-1:0][SLOT_SEL_W-1:0] empty_slot;
+  logic [GROUPS-1:0][SLOT_SEL_W-1:0] match_slot;
+  logic [ENTRIES-1:0] stash_match;
+  logic [SEL_W-1:0] stash_sel;
+  logic victim_match;
+  logic displace_group;
+  logic [SLOT_SEL_W-1:0] displace_slot;
+  logic [FP_W-1:0] displaced_fp;
+  action_e next_action;
+  logic next_group;
+  logic [SLOT_SEL_W-1:0] next_slot;
+  logic [WORD_W-1:0] next_word;
+
+  action_e action;
+  logic action_group;
+  logic [SLOT_SEL_W-1:0] action_slot;
+  logic [WORD_W-1:0] action_word;
+  logic [SEL_W-1:0] action_entry;
+  logic [FP_W-1:0] action_victim_fp;
+  logic [INDEX_W-1:0] action_target;
+
+  logic issue_go;
+  logic commit_go;
+  logic commit;
+  logic writes_bank;
+  logic flush_end;
+
+  assign is_insert = (current.opcode == wt_synp_pkg::OP_INSERT);
+  assign is_delete = (current.opcode == wt_synp_pkg::OP_DELETE);
+  assign is_bad = current.bad || (current.opcode > wt_synp_pkg::OP_FLUSH)
+      || ((is_insert || is_delete) && (current.fp == '0));
+  assign current_index = current.index & INDEX_MASK;
+  assign current_alt = wt_synp_pkg::wt_alt_index(current_index, current.fp, IW);
+
+  // bank ports
+  for (genvar g = 0; g < GROUPS; g++) begin : g_port
+    assign rd_bank[g] = pair[g][BANK_SEL_W-1:0];
+    assign rd_addr[g] = WORD_AW'(pair[g] >> 4);
+    assign request_word[g] = {rd_bank[g], rd_addr[g]};
+    assign rd_valid[g] = (state == CMD_ISSUE) && issue_go;
+    assign acquire[g] = rd_valid[g];
+  end
+
+  always_comb begin
+    issue_go = 1'b1;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      if (lookup_busy[g][rd_bank[g]] || chain_rd_valid[g] || blocked[g]) issue_go = 1'b0;
+      if (chain_wr_valid && (chain_wr_group == 1'(g)) && (chain_wr_bank == rd_bank[g])) begin
+        issue_go = 1'b0;
+      end
+    end
+  end
+
+  assign writes_bank = (action == DO_WRITE) || (action == DO_DISPLACE);
+  assign wr_group = action_group;
+  assign wr_bank = pair[action_group][BANK_SEL_W-1:0];
+  assign wr_addr = WORD_AW'(pair[action_group] >> 4);
+  assign wr_data = action_word;
+  assign commit_go = !writes_bank || (!lookup_busy[wr_group][wr_bank]
+      && !(chain_rd_valid[wr_group] && (chain_rd_bank[wr_group] == wr_bank)));
+  assign commit = (state == CMD_COMMIT) && commit_go;
+  assign wr_valid = commit && writes_bank;
+  assign release_word = {GROUPS{commit}};
+
+  // state around the chain engine
+  // Chain commits wait while we decide and commit, because the decision reads the stash and the
+  // victim register and must see them unchanged until our own write.
+  assign lock = (state == CMD_DECIDE) || (state == CMD_COMMIT);
+  assign waiting = cmd_valid || (state != CMD_IDLE);
+  assign flush_busy = (state == CMD_FLUSH) || (state == CMD_SWEEP);
+  assign kill = flush_busy;
+  assign sweep_start = (state == CMD_FLUSH) && !chain_busy;
+  assign flush_end = (state == CMD_SWEEP) && sweep_done;
+  assign stash_clear = flush_end;
+  assign cmd_ready = (state == CMD_IDLE) && cpl_room;
+  assign insert_pending = (cmd_valid && (cmd.opcode == wt_synp_pkg::OP_INSERT))
+      || (!flush_busy && (state != CMD_IDLE) && is_insert);
+  assign command_done = cpl_push;
+
+  // stash and chain updates
+  assign victim_remove = commit && (action == DO_VICTIM);
+  assign entry_remove = commit && (action == DO_STASH);
+  assign entry_sel = action_entry;
+  assign stash_chain_start = commit && (action == DO_DISPLACE);
+  assign new_victim_index = pair[action_group];
+  assign new_victim_fp = action_victim_fp;
+  assign chain_start = stash_chain_start;
+  assign chain_target = action_target;
+  assign chain_placed_group = action_group;
+  assign chain_placed_index = pair[action_group];
+  assign chain_placed_slot = action_slot;
+
+  // slot view of the two words
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      bucket[g] = pair[g][3] ? word[g][WORD_W-1:BUCKET_W] : word[g][BUCKET_W-1:0];
+      empty_count[g] = '0;
+      empty_slot[g] = '0;
+      match_slot[g] = '0;
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        slot[g][s] = bucket[g][s*FP_W+:FP_W];
+        slot_empty[g][s] = (slot[g][s] == '0);
+        slot_match[g][s] = (slot[g][s] == current.fp);
+        empty_count[g] = empty_count[g] + 3'(slot_empty[g][s]);
+      end
+      for (int unsigned s = SLOTS; s > 0; s--) begin
+        if (slot_empty[g][s-1]) empty_slot[g] = SLOT_SEL_W'(s - 1);
+        if (slot_match[g][s-1]) match_slot[g] = SLOT_SEL_W'(s - 1);
+      end
+    end
+  end
+
+  always_comb begin
+    stash_sel = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      stash_match[e] = stash_used[e] && (stash_fp[e] == current.fp)
+          && ((stash_index[e] == pair[0]) || (stash_index[e] == pair[1]));
+    end
+    for (int unsigned e = ENTRIES; e > 0; e--) begin
+      if (stash_match[e-1]) stash_sel = SEL_W'(e - 1);
+    end
+  end
+
+  assign victim_match = victim_valid && (victim_fp == current.fp)
+      && ((victim_index == pair[0]) || (victim_index == pair[1]));
+  assign displace_group = lfsr[2];
+  assign displace_slot = lfsr[SLOT_SEL_W-1:0];
+  assign displaced_fp = slot[displace_group][displace_slot];
+
+  // decide
+  always_comb begin
+    next_action = DO_NOT_FOUND;
+    next_group  = 1'b0;
+    next_slot   = '0;
+    if (is_insert) begin
+      if ((empty_count[0] != '0) || (empty_count[1] != '0)) begin
+        next_action = DO_WRITE;
+        next_group = (empty_count[1] > empty_count[0])
+            || ((empty_count[1] == empty_count[0]) && current_index[IW-1]);
+        next_slot = empty_slot[next_group];
+      end else if (stash_full) begin
+        next_action = DO_FULL;
+      end else if (chain_busy) begin
+        next_action = DO_WAIT;
+      end else begin
+        next_action = DO_DISPLACE;
+        next_group  = displace_group;
+        next_slot   = displace_slot;
+      end
+    end else begin
+      if (victim_match) begin
+        next_action = DO_VICTIM;
+      end else if (stash_match != '0) begin
+        next_action = DO_STASH;
+      end else if (slot_match[0] != '0) begin
+        next_action = DO_WRITE;
+        next_group  = 1'b0;
+        next_slot   = match_slot[0];
+      end else if (slot_match[1] != '0) begin
+        next_action = DO_WRITE;
+        next_group  = 1'b1;
+        next_slot   = match_slot[1];
+      end
+    end
+  end
+
+  // word written back, one slot changed
+  always_comb begin
+    logic [BUCKET_W-1:0] new_bucket;
+    new_bucket = bucket[next_group];
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (SLOT_SEL_W'(s) == next_slot) new_bucket[s*FP_W+:FP_W] = is_insert ? current.fp : '0;
+    end
+    next_word = pair[next_group][3] ? {new_bucket, word[next_group][BUCKET_W-1:0]}
+        : {word[next_group][WORD_W-1:BUCKET_W], new_bucket};
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == CMD_DECIDE) begin
+      action <= next_action;
+      action_group <= next_group;
+      action_slot <= next_slot;
+      action_entry <= stash_sel;
+      action_victim_fp <= displaced_fp;
+      action_target <= wt_synp_pkg::wt_alt_index(pair[displace_group], displaced_fp, IW);
+      action_word <= next_word;
+    end
+  end
+
+  // command and data registers
+  always_ff @(posedge clk) begin
+    if (cmd_valid && cmd_ready) current <= cmd;
+    if (state == CMD_PAIR) begin
+      pair[0] <= current_index[IW-1] ? current_alt : current_index;
+      pair[1] <= current_index[IW-1] ? current_index : current_alt;
+    end
+    if (state == CMD_DATA) word <= rd_word;
+  end
+
+  // sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= CMD_FLUSH;
+      reset_flush <= 1'b1;
+      trusted <= 1'b0;
+    end else begin
+      case (state)
+        CMD_FLUSH: if (sweep_start) state <= CMD_SWEEP;
+        CMD_SWEEP: begin
+          if (sweep_done) begin
+            state <= CMD_IDLE;
+            reset_flush <= 1'b0;
+            trusted <= 1'b1;
+          end
+        end
+        CMD_IDLE: if (cmd_valid && cmd_ready) state <= CMD_PAIR;
+        CMD_PAIR: begin
+          if (is_bad || (current.opcode == wt_synp_pkg::OP_NOP)) state <= CMD_IDLE;
+          else if (current.opcode == wt_synp_pkg::OP_FLUSH) state <= CMD_FLUSH;
+          else state <= CMD_ISSUE;
+        end
+        CMD_ISSUE: if (issue_go) state <= CMD_DATA;
+        CMD_DATA: state <= CMD_DECIDE;
+        CMD_DECIDE: state <= CMD_COMMIT;
+        CMD_COMMIT: begin
+          if (commit) begin
+            state <= (action == DO_WAIT) ? CMD_WAIT : CMD_IDLE;
+          end
+        end
+        CMD_WAIT: if (!chain_busy) state <= CMD_ISSUE;
+        default: state <= CMD_IDLE;
+      endcase
+    end
+  end
+
+  // completion
+  always_comb begin
+    cpl_push = 1'b0;
+    cpl_data = '0;
+    cpl_data.opcode = current.opcode;
+    cpl_data.tag = current.tag;
+    cpl_data.index = current.index;
+    cpl_data.fp = current.fp;
+    cpl_data.internal = current.internal;
+    cpl_data.status = wt_synp_pkg::STATUS_DONE;
+    if (state == CMD_PAIR) begin
+      cpl_push = is_bad || (current.opcode == wt_synp_pkg::OP_NOP);
+      if (is_bad) cpl_data.status = wt_synp_pkg::STATUS_BAD_COMMAND;
+    end
+    if (flush_end) cpl_push = !reset_flush;
+    if (commit && (action != DO_WAIT)) begin
+      cpl_push = 1'b1;
+      if (action == DO_FULL) cpl_data.status = wt_synp_pkg::STATUS_FULL;
+      if (action == DO_NOT_FOUND) cpl_data.status = wt_synp_pkg::STATUS_NOT_FOUND;
+    end
+  end
+
+  // pulses toward the verdict unit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      insert_valid <= 1'b0;
+      flush_done <= 1'b0;
+      occupancy <= '0;
+    end else begin
+      insert_valid <= commit && is_insert && writes_bank;
+      flush_done   <= flush_end;
+      if (flush_end) occupancy <= '0;
+      else if (commit && is_insert && writes_bank) occupancy <= occupancy + OCCUPANCY_W'(1'b1);
+      else if (commit && is_delete && (action != DO_NOT_FOUND)) begin
+        occupancy <= occupancy - OCCUPANCY_W'(1'b1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit) begin
+      insert_ev.index <= current.index;
+      insert_ev.fp <= current.fp;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lfsr <= LFSR_SEED;
+    else lfsr <= {1'b0, lfsr[15:1]} ^ (lfsr[0] ? LFSR_TAPS : '0);
+  end
+
+  // handshakes and ordering with the chain
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd_ready |=> cmd_valid && $stable(
+      cmd
+  ));
+  a_push_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_push |-> cpl_room || (state != CMD_IDLE));
+  a_displace_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stash_chain_start |-> !chain_busy && !victim_valid);
+  a_wait_is_insert :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == CMD_WAIT) |-> is_insert && insert_pending);
+  a_flush_no_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_busy |-> !rd_valid[0] && !rd_valid[1] && !wr_valid);
+
+endmodule
