@@ -1,0 +1,476 @@
+// Register file of the control unit
+//
+// Holds every writable register of the map, the staged and active policy
+// tables and the flow key. Writes from the AXI4-Lite front end finish in one
+// cycle except an accepted flow-key commit, which holds its write until the
+// flush it raises has been taken, so commands sent after its response queue
+// behind the flush. Reads are decoded in one cycle from the held address.
+module wt_regs #(
+    parameter type synack_cfg_t = wt_synp_pkg::wt_synack_cfg_t,
+    parameter type rt_cfg_t = wt_synp_pkg::wt_rt_cfg_t,
+    parameter type filter_status_t = wt_synp_pkg::wt_filter_status_t,
+    parameter type policy_table_t = wt_ctrl_pkg::wt_policy_table_t,
+    localparam int unsigned ADDR_W = wt_ctrl_pkg::REG_ADDR_W,
+    localparam int unsigned DATA_W = wt_ctrl_pkg::REG_DATA_W,
+    localparam int unsigned STRB_W = wt_ctrl_pkg::REG_STRB_W,
+    localparam int unsigned TIMER_W = wt_ctrl_pkg::TIMER_W,
+    localparam int unsigned KEY_W = wt_synp_pkg::KEY_W,
+    localparam int unsigned EPOCH_W = wt_synp_pkg::EPOCH_W,
+    localparam int unsigned CIDX_W = wt_ctrl_pkg::COUNTER_IDX_W
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     wr_valid,
+    output logic                                     wr_ready,
+    input  logic                       [ ADDR_W-1:0] wr_addr,
+    input  logic                       [ DATA_W-1:0] wr_data,
+    input  logic                       [ STRB_W-1:0] wr_strb,
+    output logic                                     wr_error,
+    input  logic                                     rd_valid,
+    output logic                                     rd_ready,
+    input  logic                       [ ADDR_W-1:0] rd_addr,
+    output logic                       [ DATA_W-1:0] rd_data,
+    output logic                                     rd_error,
+    input  logic                       [EPOCH_W-1:0] epoch,
+    input  logic                       [TIMER_W-1:0] timestamp,
+    input  logic                                     key_armed,
+    input  logic                                     mss_armed,
+    output logic                       [  KEY_W-1:0] cookie_key_shadow,
+    output wt_ctrl_pkg::wt_mss_table_t               mss_shadow,
+    output logic                                     key_commit,
+    output logic                                     mss_commit,
+    output logic                       [TIMER_W-1:0] epoch_prescale,
+    output logic                                     prescale_restart,
+    output logic                       [TIMER_W-1:0] epoch_length,
+    output logic                                     length_restart,
+    output logic                       [TIMER_W-1:0] rate_window,
+    output logic                                     window_restart,
+    output logic                       [TIMER_W-1:0] grace_cycles,
+    output policy_table_t                            policy_table,
+    output synack_cfg_t                              synack_cfg,
+    output rt_cfg_t                                  rt_cfg,
+    output logic                                     flush_req_valid,
+    input  logic                                     flush_req_ready,
+    input  filter_status_t                           filter_status,
+    output logic                       [ CIDX_W-1:0] counter_index,
+    output logic                                     counter_capture,
+    input  logic                       [ DATA_W-1:0] counter_low,
+    input  logic                       [ DATA_W-1:0] counter_high
+);
+
+  import wt_ctrl_pkg::*;
+
+  localparam int unsigned ENTRIES = wt_synp_pkg::POLICY_ENTRIES;
+  localparam int unsigned DEFAULT_INDEX = wt_synp_pkg::POLICY_DEFAULT;
+  localparam int unsigned ENTRY_IDX_W = $clog2(ENTRIES);
+  localparam int unsigned MSS_ENTRIES = wt_synp_pkg::MSS_ENTRIES;
+  localparam int unsigned MSS_IDX_W = wt_synp_pkg::MSS_IDX_W;
+  localparam int unsigned FIELD_W = 3;
+
+  // register regions
+  localparam int unsigned POLICY_LSB = ENTRY_IDX_W + POLICY_STRIDE_W;
+  localparam int unsigned COUNTER_LSB = 3;
+  localparam int unsigned COUNTER_REGION_LSB = COUNTER_LSB + CIDX_W;
+
+  function automatic logic is_policy(input logic [ADDR_W-1:POLICY_LSB] region);
+    return region == REG_POLICY_BASE[ADDR_W-1:POLICY_LSB];
+  endfunction
+
+  function automatic logic is_counter(input logic [ADDR_W-1:COUNTER_LSB] pair);
+    return pair[ADDR_W-1:COUNTER_REGION_LSB] == REG_COUNTER_BASE[ADDR_W-1:COUNTER_REGION_LSB]
+        && int'(pair[COUNTER_REGION_LSB-1:COUNTER_LSB]) < COUNTERS;
+  endfunction
+
+  function automatic logic is_read_only(input logic [ADDR_W-1:2] index);
+    logic [ADDR_W-1:0] word;
+    logic status;
+    word = {index, 2'b00};
+    status = word inside {REG_ID,
+                          REG_VERSION,
+                          REG_STATUS,
+                          REG_EPOCH,
+                          REG_TIMESTAMP,
+                          REG_STASH_COUNT,
+                          REG_FILTER_COUNT};
+    return status || is_counter(word[ADDR_W-1:COUNTER_LSB]);
+  endfunction
+
+  // only whole words are mapped
+  function automatic logic is_mapped(input logic [ADDR_W-1:0] addr);
+    logic [ADDR_W-1:0] word;
+    logic settings;
+    logic special;
+    word = {addr[ADDR_W-1:2], 2'b00};
+    settings = word inside {[REG_FLOW_KEY0 : REG_FLOW_KEY_COMMIT],
+                            [REG_COOKIE_KEY0 : REG_KEY_COMMIT],
+                            [REG_MSS0 : REG_PENDING_AGE],
+                            REG_POLICY_COMMIT,
+                            REG_DEFAULT_MODE,
+                            REG_DEFAULT_RATE_HIGH,
+                            REG_DEFAULT_RATE_LOW};
+    special = is_read_only(addr[ADDR_W-1:2]) || is_policy(word[ADDR_W-1:POLICY_LSB]);
+    return addr[1:0] == '0 && (settings || special);
+  endfunction
+
+  function automatic logic [DATA_W-1:0] match_word(
+      input logic [PREFIX_LEN_W-1:0] prefix_len, input logic ip6, input logic any_port,
+      input logic valid, input logic [PORT_W-1:0] port);
+    logic [DATA_W-1:0] word;
+    word = '0;
+    word[MATCH_PREFIX_LSB+:PREFIX_LEN_W] = prefix_len;
+    word[MATCH_IP6_BIT] = ip6;
+    word[MATCH_ANY_PORT_BIT] = any_port;
+    word[MATCH_VALID_BIT] = valid;
+    word[MATCH_PORT_LSB+:PORT_W] = port;
+    return word;
+  endfunction
+
+  function automatic wt_policy_entry_t with_match(input wt_policy_entry_t entry,
+                                                  input logic [DATA_W-1:0] word);
+    wt_policy_entry_t result;
+    result = entry;
+    result.prefix_len = word[MATCH_PREFIX_LSB+:PREFIX_LEN_W];
+    result.ip6 = word[MATCH_IP6_BIT];
+    result.any_port = word[MATCH_ANY_PORT_BIT];
+    result.valid = word[MATCH_VALID_BIT];
+    result.port = word[MATCH_PORT_LSB+:PORT_W];
+    return result;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old_value,
+                                              input logic [DATA_W-1:0] new_value,
+                                              input logic [STRB_W-1:0] strb);
+    logic [DATA_W-1:0] result;
+    for (int b = 0; b < STRB_W; b++) begin
+      result[8*b+:8] = strb[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  // write decode
+  logic [ADDR_W-1:0] wr_word;
+  logic [ENTRY_IDX_W-1:0] wr_entry;
+  logic [FIELD_W-1:0] wr_field;
+  logic wr_policy;
+  logic wr_fire;
+  logic flow_commit_hit;
+  logic flow_commit_refused;
+  logic flow_commit_start;
+
+  assign wr_word = {wr_addr[ADDR_W-1:2], 2'b00};
+  assign wr_entry = wr_addr[POLICY_STRIDE_W+:ENTRY_IDX_W];
+  assign wr_field = wr_addr[2+:FIELD_W];
+  assign wr_policy = is_policy(wr_addr[ADDR_W-1:POLICY_LSB]);
+  assign flow_commit_hit = wr_valid && wr_addr == REG_FLOW_KEY_COMMIT;
+
+  policy_table_t staged;
+  policy_table_t active;
+
+  // refused while any active entry or the default can proxy
+  always_comb begin
+    flow_commit_refused = active[DEFAULT_INDEX].mode[1];
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (active[e].valid && active[e].mode[1]) flow_commit_refused = 1'b1;
+    end
+  end
+
+  assign flow_commit_start = flow_commit_hit && !flush_req_valid && !flow_commit_refused;
+
+  always_comb begin
+    wr_ready = 1'b1;
+    wr_error = !is_mapped(wr_addr) || is_read_only(wr_addr[ADDR_W-1:2]);
+    if (flow_commit_hit) begin
+      wr_ready = flush_req_valid ? flush_req_ready : flow_commit_refused;
+      wr_error = !flush_req_valid && flow_commit_refused;
+    end
+  end
+
+  assign wr_fire = wr_valid && wr_ready && !wr_error;
+
+  // flow key and its flush
+  logic [KEY_WORDS-1:0][DATA_W-1:0] flow_key_shadow;
+  logic [KEY_W-1:0] flow_key;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flow_key_shadow <= '0;
+      flow_key <= '0;
+      flush_req_valid <= 1'b0;
+    end else begin
+      for (int w = 0; w < KEY_WORDS; w++) begin
+        if (wr_fire && wr_word == REG_FLOW_KEY0 + ADDR_W'(4 * w)) begin
+          flow_key_shadow[w] <= merge(flow_key_shadow[w], wr_data, wr_strb);
+        end
+      end
+
+      if (flow_commit_start) begin
+        flow_key <= flow_key_shadow;
+        flush_req_valid <= 1'b1;
+      end else if (flush_req_ready) begin
+        flush_req_valid <= 1'b0;
+      end
+    end
+  end
+
+  // cookie key and MSS shadows
+  logic [KEY_WORDS-1:0][DATA_W-1:0] cookie_key_words;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cookie_key_words <= '0;
+      mss_shadow <= MSS_TABLE_RESET;
+    end else begin
+      for (int w = 0; w < KEY_WORDS; w++) begin
+        if (wr_fire && wr_word == REG_COOKIE_KEY0 + ADDR_W'(4 * w)) begin
+          cookie_key_words[w] <= merge(cookie_key_words[w], wr_data, wr_strb);
+        end
+      end
+      for (int m = 0; m < MSS_ENTRIES; m++) begin
+        if (wr_fire && wr_word == REG_MSS0 + ADDR_W'(4 * m)) begin
+          mss_shadow[m] <= 16'(merge(DATA_W'(mss_shadow[m]), wr_data, wr_strb));
+        end
+      end
+    end
+  end
+
+  assign cookie_key_shadow = cookie_key_words;
+  assign key_commit = wr_fire && wr_word == REG_KEY_COMMIT && wr_strb[0] && wr_data[0];
+  assign mss_commit = wr_fire && wr_word == REG_KEY_COMMIT && wr_strb[0] && wr_data[1];
+
+  // timers and transmit settings
+  logic [7:0] ttl;
+  logic [7:0] hop_limit;
+  logic [15:0] window;
+  logic [3:0] adv_wscale;
+  logic [15:0] adv_mss;
+  logic [14:0] max_frame_len;
+  logic [7:0] arb_weight;
+  logic [TIMER_W-1:0] pending_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_prescale <= EPOCH_PRESCALE_RESET;
+      epoch_length <= EPOCH_LENGTH_RESET;
+      rate_window <= RATE_WINDOW_RESET;
+      grace_cycles <= GRACE_CYCLES_RESET;
+      ttl <= TTL_RESET;
+      hop_limit <= HOP_LIMIT_RESET;
+      window <= WINDOW_RESET;
+      adv_wscale <= ADV_WSCALE_RESET;
+      adv_mss <= ADV_MSS_RESET;
+      max_frame_len <= MAX_FRAME_LEN_RESET;
+      arb_weight <= ARB_WEIGHT_RESET;
+      pending_age <= PENDING_AGE_RESET;
+    end else if (wr_fire) begin
+      unique case (wr_word)
+        REG_EPOCH_PRESCALE: epoch_prescale <= merge(epoch_prescale, wr_data, wr_strb);
+        REG_EPOCH_LENGTH: epoch_length <= merge(epoch_length, wr_data, wr_strb);
+        REG_RATE_WINDOW: rate_window <= merge(rate_window, wr_data, wr_strb);
+        REG_GRACE_CYCLES: grace_cycles <= merge(grace_cycles, wr_data, wr_strb);
+        REG_TTL: {hop_limit, ttl} <= 16'(merge({16'h0, hop_limit, ttl}, wr_data, wr_strb));
+        REG_WINDOW:
+        {adv_wscale, window} <= 20'(merge({12'h0, adv_wscale, window}, wr_data, wr_strb));
+        REG_ADV_MSS: adv_mss <= 16'(merge(DATA_W'(adv_mss), wr_data, wr_strb));
+        REG_MAX_FRAME_LEN: max_frame_len <= 15'(merge(DATA_W'(max_frame_len), wr_data, wr_strb));
+        REG_ARB_WEIGHT: arb_weight <= 8'(merge(DATA_W'(arb_weight), wr_data, wr_strb));
+        REG_PENDING_AGE: pending_age <= merge(pending_age, wr_data, wr_strb);
+        default: ;
+      endcase
+    end
+  end
+
+  // a timer restarts in the cycle its new length becomes visible
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prescale_restart <= 1'b0;
+      length_restart   <= 1'b0;
+      window_restart   <= 1'b0;
+    end else begin
+      prescale_restart <= wr_fire && wr_word == REG_EPOCH_PRESCALE;
+      length_restart   <= wr_fire && wr_word == REG_EPOCH_LENGTH;
+      window_restart   <= wr_fire && wr_word == REG_RATE_WINDOW;
+    end
+  end
+
+  always_comb begin
+    synack_cfg = '0;
+    synack_cfg.ttl = ttl;
+    synack_cfg.hop_limit = hop_limit;
+    synack_cfg.window = window;
+    synack_cfg.ws_shift = adv_wscale;
+    synack_cfg.mss = adv_mss;
+    synack_cfg.tsval = timestamp;
+
+    rt_cfg = '0;
+    rt_cfg.flow_key = flow_key;
+    rt_cfg.max_frame_len = max_frame_len;
+    rt_cfg.arb_weight = arb_weight;
+    rt_cfg.pending_age = pending_age;
+  end
+
+  // staged policy table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e <= ENTRIES; e++) begin
+        staged[e] <= '0;
+        staged[e].mode <= wt_synp_pkg::MODE_OFF;
+        staged[e].rate_high <= RATE_HIGH_RESET;
+        staged[e].rate_low <= RATE_LOW_RESET;
+      end
+    end else if (wr_fire && wr_policy) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (wr_entry == ENTRY_IDX_W'(e)) begin
+          for (int w = 0; w < ADDR_WORDS; w++) begin
+            if (wr_field == FIELD_W'(POLICY_WORD_ADDR0 + w)) begin
+              staged[e].addr[DATA_W*(ADDR_WORDS-1-w)+:DATA_W] <=
+                  merge(staged[e].addr[DATA_W*(ADDR_WORDS-1-w)+:DATA_W], wr_data, wr_strb);
+            end
+          end
+          if (wr_field == FIELD_W'(POLICY_WORD_MATCH)) begin
+            staged[e] <= with_match(
+                staged[e],
+                merge(
+                    match_word(
+                        staged[e].prefix_len,
+                        staged[e].ip6,
+                        staged[e].any_port,
+                        staged[e].valid,
+                        staged[e].port
+                    ),
+                    wr_data,
+                    wr_strb)
+            );
+          end
+          if (wr_field == FIELD_W'(POLICY_WORD_MODE)) begin
+            staged[e].mode <=
+                wt_synp_pkg::wt_mode_e'(merge(DATA_W'(staged[e].mode), wr_data, wr_strb));
+          end
+          if (wr_field == FIELD_W'(POLICY_WORD_RATE_HIGH)) begin
+            staged[e].rate_high <= merge(staged[e].rate_high, wr_data, wr_strb);
+          end
+          if (wr_field == FIELD_W'(POLICY_WORD_RATE_LOW)) begin
+            staged[e].rate_low <= merge(staged[e].rate_low, wr_data, wr_strb);
+          end
+        end
+      end
+    end else if (wr_fire) begin
+      unique case (wr_word)
+        REG_DEFAULT_MODE: begin
+          staged[DEFAULT_INDEX].mode <=
+              wt_synp_pkg::wt_mode_e'(merge(DATA_W'(staged[DEFAULT_INDEX].mode), wr_data, wr_strb));
+        end
+        REG_DEFAULT_RATE_HIGH: begin
+          staged[DEFAULT_INDEX].rate_high <=
+              merge(staged[DEFAULT_INDEX].rate_high, wr_data, wr_strb);
+        end
+        REG_DEFAULT_RATE_LOW: begin
+          staged[DEFAULT_INDEX].rate_low <= merge(staged[DEFAULT_INDEX].rate_low, wr_data, wr_strb);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // commit copies the whole staging table in one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e <= ENTRIES; e++) begin
+        active[e] <= '0;
+        active[e].mode <= wt_synp_pkg::MODE_OFF;
+        active[e].rate_high <= RATE_HIGH_RESET;
+        active[e].rate_low <= RATE_LOW_RESET;
+      end
+    end else if (wr_fire && wr_word == REG_POLICY_COMMIT) begin
+      active <= staged;
+    end
+  end
+
+  assign policy_table = active;
+
+  // read decode
+  logic [ADDR_W-1:0] rd_word;
+  logic [ENTRY_IDX_W-1:0] rd_entry;
+  logic [FIELD_W-1:0] rd_field;
+  logic rd_counter;
+
+  assign rd_word = {rd_addr[ADDR_W-1:2], 2'b00};
+  assign rd_entry = rd_addr[POLICY_STRIDE_W+:ENTRY_IDX_W];
+  assign rd_field = rd_addr[2+:FIELD_W];
+  assign rd_counter = is_counter(rd_addr[ADDR_W-1:COUNTER_LSB]);
+  assign rd_ready = 1'b1;
+  assign rd_error = !is_mapped(rd_addr);
+  assign counter_index = rd_addr[COUNTER_LSB+:CIDX_W];
+  assign counter_capture = rd_valid && rd_counter && !rd_error && !rd_addr[2];
+
+  always_comb begin
+    rd_data = '0;
+    if (is_policy(rd_addr[ADDR_W-1:POLICY_LSB])) begin
+      unique case (rd_field)
+        FIELD_W'(POLICY_WORD_MATCH):
+        rd_data = match_word(
+          staged[rd_entry].prefix_len,
+          staged[rd_entry].ip6,
+          staged[rd_entry].any_port,
+          staged[rd_entry].valid,
+          staged[rd_entry].port
+        );
+        FIELD_W'(POLICY_WORD_MODE): rd_data = DATA_W'(staged[rd_entry].mode);
+        FIELD_W'(POLICY_WORD_RATE_HIGH): rd_data = staged[rd_entry].rate_high;
+        FIELD_W'(POLICY_WORD_RATE_LOW): rd_data = staged[rd_entry].rate_low;
+        default: begin
+          rd_data = staged[rd_entry].addr[DATA_W*(ADDR_WORDS-1-int'(rd_field[1:0]))+:DATA_W];
+        end
+      endcase
+    end else if (rd_counter) begin
+      rd_data = rd_addr[2] ? counter_high : counter_low;
+    end else begin
+      unique case (rd_word)
+        REG_ID: rd_data = ID_VALUE;
+        REG_VERSION: rd_data = VERSION_VALUE;
+        REG_STATUS: rd_data = DATA_W'({mss_armed, key_armed, filter_status.flush_busy});
+        REG_EPOCH: rd_data = DATA_W'(epoch);
+        REG_TIMESTAMP: rd_data = timestamp;
+        REG_MSS0, REG_MSS0 + 12'h4, REG_MSS0 + 12'h8, REG_MSS0 + 12'hC, REG_MSS0 + 12'h10,
+        REG_MSS0 + 12'h14, REG_MSS0 + 12'h18, REG_MSS0 + 12'h1C: begin
+          rd_data = DATA_W'(mss_shadow[rd_addr[2+:MSS_IDX_W]]);
+        end
+        REG_EPOCH_PRESCALE: rd_data = epoch_prescale;
+        REG_EPOCH_LENGTH: rd_data = epoch_length;
+        REG_RATE_WINDOW: rd_data = rate_window;
+        REG_GRACE_CYCLES: rd_data = grace_cycles;
+        REG_TTL: rd_data = DATA_W'({hop_limit, ttl});
+        REG_WINDOW: rd_data = DATA_W'({adv_wscale, window});
+        REG_ADV_MSS: rd_data = DATA_W'(adv_mss);
+        REG_MAX_FRAME_LEN: rd_data = DATA_W'(max_frame_len);
+        REG_ARB_WEIGHT: rd_data = DATA_W'(arb_weight);
+        REG_PENDING_AGE: rd_data = pending_age;
+        REG_DEFAULT_MODE: rd_data = DATA_W'(staged[DEFAULT_INDEX].mode);
+        REG_DEFAULT_RATE_HIGH: rd_data = staged[DEFAULT_INDEX].rate_high;
+        REG_DEFAULT_RATE_LOW: rd_data = staged[DEFAULT_INDEX].rate_low;
+        REG_STASH_COUNT: rd_data = DATA_W'(filter_status.stash_count);
+        REG_FILTER_COUNT: rd_data = DATA_W'(filter_status.occupancy);
+        default: rd_data = '0;
+      endcase
+    end
+    if (rd_error) rd_data = '0;
+  end
+
+  // flush request and write handshake
+  a_flush_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_req_valid && !flush_req_ready |=> flush_req_valid);
+  a_flush_only_on_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !flush_req_valid && !flow_commit_start |=> !flush_req_valid);
+  a_commit_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_commit_start |-> !wr_ready);
+  a_refused_changes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flow_commit_hit && flow_commit_refused && !flush_req_valid |=> $stable(
+      flow_key
+  ) && !flush_req_valid);
+  a_default_match_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !active[DEFAULT_INDEX].valid && !staged[DEFAULT_INDEX].valid);
+
+endmodule
