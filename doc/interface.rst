@@ -882,7 +882,16 @@ zero. Keys read as zero.
      - Fingerprints held in buckets, stash and victim register.
 
 Policy entry registers and the default registers are staging copies.
-Reading them returns the staged value.
+Reading them returns the staged value. A write to ``EPOCH_PRESCALE``,
+``EPOCH_LENGTH`` or ``RATE_WINDOW`` restarts that timer in the next cycle.
+``POLICY_COMMIT`` and ``FLOW_KEY_COMMIT`` act on any write whatever its
+``wstrb``, and ``KEY_COMMIT`` acts on byte 0. A ``KEY_COMMIT`` in the cycle
+of a rollover arms the next rollover. An unaligned address is unmapped.
+``COUNTER_HI`` returns the last captured high word whatever its index.
+
+The rate meters use the active thresholds. A SYN counted in the last cycle
+of a window belongs to that window, and ``GRACE_CYCLES`` is sampled when an
+entry engages.
 
 .. list-table:: Counters, 64 bits, cleared by reset only
    :header-rows: 1

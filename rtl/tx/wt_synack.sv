@@ -28,6 +28,29 @@ module wt_synack #(
 
   localparam int unsigned ENTRY_W = $clog2(CFG.synack_queue_frames);
   localparam int unsigned LENGTH_W = 7;
+  localparam int unsigned WINDOW_BYTES = 2 * KEEP_W;
+
+  // Bytes that can hold a checksum in any layout reach the queue one cycle
+  // after the rest, so that only they wait for the sums.
+  function automatic logic [WINDOW_BYTES-1:0] checksum_bytes();
+    localparam int unsigned ETH_HEADER = 14;
+    localparam int unsigned VLAN_TAG = 4;
+    localparam int unsigned IP4_HEADER = 20;
+    localparam int unsigned IP6_HEADER = 40;
+    localparam int unsigned IP4_CHECKSUM = 10;
+    localparam int unsigned TCP_CHECKSUM = 16;
+    logic [WINDOW_BYTES-1:0] mask = '0;
+    for (int vlan = 0; vlan <= 2; vlan++) begin
+      int l3;
+      l3 = ETH_HEADER + VLAN_TAG * vlan;
+      mask[l3+IP4_CHECKSUM+:2] = 2'b11;
+      mask[l3+IP4_HEADER+TCP_CHECKSUM+:2] = 2'b11;
+      mask[l3+IP6_HEADER+TCP_CHECKSUM+:2] = 2'b11;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [WINDOW_BYTES-1:0] LATE_BYTES = checksum_bytes();
 
   // frame admission
   logic full;
@@ -57,17 +80,20 @@ module wt_synack #(
   end
 
   // rewrite
+  logic early_valid;
+  logic [ENTRY_W-1:0] early_entry;
+  logic [2*DATA_W-1:0] early_window;
+  logic [LENGTH_W-1:0] early_length;
   logic write_valid;
   logic [ENTRY_W-1:0] write_entry;
-  logic [DATA_W-1:0] write_low;
-  logic [DATA_W-1:0] write_high;
-  logic [LENGTH_W-1:0] write_length;
+  logic [2*DATA_W-1:0] write_window;
 
   wt_synack_build #(
-      .CFG   (CFG),
-      .beat_t(beat_t),
-      .req_t (req_t),
-      .cfg_t (cfg_t)
+      .CFG       (CFG),
+      .beat_t    (beat_t),
+      .req_t     (req_t),
+      .cfg_t     (cfg_t),
+      .LATE_BYTES(LATE_BYTES)
   ) u_build (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -77,17 +103,20 @@ module wt_synack #(
       .in_req      (syn_req),
       .cfg         (cfg),
       .in_entry    (alloc_entry),
+      .early_valid (early_valid),
+      .early_entry (early_entry),
+      .early_window(early_window),
+      .early_length(early_length),
       .write_valid (write_valid),
       .write_entry (write_entry),
-      .write_low   (write_low),
-      .write_high  (write_high),
-      .write_length(write_length)
+      .write_window(write_window)
   );
 
   // queue
   wt_synack_queue #(
-      .CFG   (CFG),
-      .beat_t(beat_t)
+      .CFG       (CFG),
+      .beat_t    (beat_t),
+      .LATE_BYTES(LATE_BYTES)
   ) u_queue (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -97,11 +126,13 @@ module wt_synack #(
       .status_valid(status_valid),
       .status_entry(syn_sof ? alloc_entry : entry_q),
       .status_good (status_good),
+      .early_valid (early_valid),
+      .early_entry (early_entry),
+      .early_window(early_window),
+      .early_length(early_length),
       .write_valid (write_valid),
       .write_entry (write_entry),
-      .write_low   (write_low),
-      .write_high  (write_high),
-      .write_length(write_length),
+      .write_window(write_window),
       .out_valid   (out_valid),
       .out_ready   (out_ready),
       .out_beat    (out_beat)

@@ -1,129 +1,257 @@
-// SYN-ACK rewrite. We capture the first beat of each answered SYN together with a
-// patch of the TCP header built from the request, and rewrite the two-beat window
-// in place when the second beat (or the end of a one-beat frame) arrives. Field
-// positions follow from the VLAN count and the IP version, so every byte picks its
-// source from six fixed layouts. Checksums are summed in the window cycle, folded
-// and inserted one cycle later as the frame is written to the queue.
+// SYN-ACK rewrite. We keep the first beat of each answered SYN with its fields
+// and option positions, and rewrite the two-beat window in place when the second
+// beat (or the end of a one-beat frame) arrives. Each output byte picks one of a
+// few one-hot candidates decoded from the layout and the option positions. Bytes
+// that can hold a checksum wait one more cycle for the folded sums, and the rest
+// go to the queue at once.
 module wt_synack_build #(
     parameter wt_synp_pkg::wt_synp_cfg_t CFG = wt_synp_pkg::WT_CFG_FULL,
     parameter type beat_t = wt_synp_pkg::wt_beat_t,
     parameter type req_t = wt_synp_pkg::wt_synack_req_t,
     parameter type cfg_t = wt_synp_pkg::wt_synack_cfg_t,
+    parameter logic [2*wt_synp_pkg::KEEP_W-1:0] LATE_BYTES = '0,
     localparam int unsigned ENTRY_W = $clog2(CFG.synack_queue_frames),
     localparam int unsigned LENGTH_W = 7
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            in_valid,
-    input  logic                            in_sof,
-    input  beat_t                           in_beat,
-    input  req_t                            in_req,
-    input  cfg_t                            cfg,
-    input  logic  [            ENTRY_W-1:0] in_entry,
-    output logic                            write_valid,
-    output logic  [            ENTRY_W-1:0] write_entry,
-    output logic  [wt_synp_pkg::DATA_W-1:0] write_low,
-    output logic  [wt_synp_pkg::DATA_W-1:0] write_high,
-    output logic  [           LENGTH_W-1:0] write_length
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              in_valid,
+    input  logic                              in_sof,
+    input  beat_t                             in_beat,
+    input  req_t                              in_req,
+    input  cfg_t                              cfg,
+    input  logic  [              ENTRY_W-1:0] in_entry,
+    output logic                              early_valid,
+    output logic  [              ENTRY_W-1:0] early_entry,
+    output logic  [2*wt_synp_pkg::DATA_W-1:0] early_window,
+    output logic  [             LENGTH_W-1:0] early_length,
+    output logic                              write_valid,
+    output logic  [              ENTRY_W-1:0] write_entry,
+    output logic  [2*wt_synp_pkg::DATA_W-1:0] write_window
 );
 
   import wt_synp_pkg::*;
 
   localparam int unsigned BEAT_BYTES = DATA_W / 8;
   localparam int unsigned WINDOW_BYTES = 2 * BEAT_BYTES;
-  localparam int unsigned WINDOW_WORDS = WINDOW_BYTES / 2;
-  localparam int unsigned TCP_MAX = 60;
-  localparam int unsigned TCP_FIXED = 20;
+  localparam int unsigned LAYOUTS = 6;
+  localparam int unsigned VLAN_CASES = 3;
   localparam int unsigned ETH_HEADER = 14;
+  localparam int unsigned MAC_BYTES = 6;
   localparam int unsigned VLAN_TAG = 4;
   localparam int unsigned IP4_HEADER = 20;
   localparam int unsigned IP6_HEADER = 40;
+  localparam int unsigned TCP_FIXED = 20;
+  localparam int unsigned TCP_MAX = 60;
   localparam int unsigned MIN_FRAME = 60;
-  localparam int unsigned SUM_W = 20;
-  localparam int unsigned TOTAL_W = SUM_W + 1;
-  localparam int unsigned IP_SUM_W = 19;
-  localparam int unsigned SPLIT_WORD = 36;
-  localparam int unsigned FIRST_WORD = 11;
+  localparam int unsigned POSITION_W = 7;
+  localparam int unsigned SUM_W = 16;
+  localparam int unsigned TS_BYTES = 8;
+  localparam int unsigned MSS_BYTES = 2;
   localparam logic [7:0] FLAGS_SYN_ACK = 8'h12;
   localparam logic [7:0] OPT_NOP = 8'h01;
-  localparam logic [15:0] PROTO_TCP = 16'd6;
+  localparam logic [SUM_W-1:0] PROTO_TCP = 16'd6;
 
-  typedef struct packed {
-    logic en;
-    logic [7:0] value;
-  } patch_byte_t;
+  // every option byte lies in this range, and every byte past it is zero
+  localparam int unsigned OPT_FIRST = ETH_HEADER + IP4_HEADER + TCP_FIXED;
+  localparam int unsigned HEADER_END = ETH_HEADER + 2 * VLAN_TAG + IP6_HEADER + TCP_MAX;
+
+  // TCP sum from the first address byte of any layout to the end of any header
+  localparam int unsigned SUM_FIRST_WORD = (ETH_HEADER + 8) / 2;
+  localparam int unsigned SUM_WORDS = HEADER_END / 2 - SUM_FIRST_WORD;
+  localparam int unsigned TCP_TERMS = SUM_WORDS + 1;
+  localparam int unsigned IP_TERMS = 5;
 
   typedef logic [WINDOW_BYTES-1:0][7:0] window_t;
 
-  function automatic int l3_offset(input int vlan);
-    return ETH_HEADER + VLAN_TAG * vlan;
+  // candidate sources of a rewritten byte
+  typedef enum int unsigned {
+    FROM_UP2,
+    FROM_DOWN2,
+    FROM_UP4,
+    FROM_DOWN4,
+    FROM_UP16,
+    FROM_DOWN16,
+    FIELD_TOTAL,
+    FIELD_PAYLOAD,
+    FIELD_TTL,
+    FIELD_COOKIE,
+    FIELD_ACK,
+    FIELD_OFFSET,
+    FIELD_FLAGS,
+    FIELD_WINDOW,
+    FIELD_ZERO,
+    SOURCES
+  } source_e;
+
+  // layouts: index = 3 * ip6 + VLAN count
+  function automatic logic layout_ip6(input int layout);
+    return layout >= VLAN_CASES;
   endfunction
 
-  function automatic int l4_offset(input int vlan, input logic ip6);
-    return l3_offset(vlan) + (ip6 ? IP6_HEADER : IP4_HEADER);
+  function automatic int l3_offset(input int layout);
+    return ETH_HEADER + VLAN_TAG * (layout % VLAN_CASES);
   endfunction
 
-  // header patch, relative to the TCP header
-  patch_byte_t [TCP_MAX-1:0] patch;
+  function automatic int l4_offset(input int layout);
+    return l3_offset(layout) + (layout_ip6(layout) ? IP6_HEADER : IP4_HEADER);
+  endfunction
+
+  function automatic logic in_range(input int position, input int first, input int count);
+    return position >= first && position < first + count;
+  endfunction
+
+  // checksum positions, which must be among the late bytes
+  function automatic logic [WINDOW_BYTES-1:0] checksum_bytes();
+    logic [WINDOW_BYTES-1:0] mask = '0;
+    for (int layout = 0; layout < LAYOUTS; layout++) begin
+      mask[l4_offset(layout)+16] = 1'b1;
+      mask[l4_offset(layout)+17] = 1'b1;
+      if (!layout_ip6(layout)) begin
+        mask[l3_offset(layout)+10] = 1'b1;
+        mask[l3_offset(layout)+11] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  if ((checksum_bytes() & ~LATE_BYTES) != '0) begin : g_late_check
+    $error("wt_synack_build needs every checksum byte among LATE_BYTES");
+  end
+
+  // One's complement sums. The carry out of the top bit wraps around into bit 0,
+  // which keeps every partial sum correct modulo 2^16 - 1.
+  function automatic logic [2*SUM_W-1:0] compress(
+      input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b, input logic [SUM_W-1:0] c);
+    logic [SUM_W-1:0] half;
+    logic [SUM_W-1:0] carry;
+    half = a ^ b;
+    for (int i = 0; i < SUM_W; i++) carry[i] = half[i] ? c[i] : a[i];
+    return {half ^ c, carry[SUM_W-2:0], carry[SUM_W-1]};
+  endfunction
+
+  function automatic logic [SUM_W-1:0] fold(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b);
+    logic [SUM_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[SUM_W] ? sum[SUM_W-1:0] + SUM_W'(1) : sum[SUM_W-1:0];
+  endfunction
+
+  function automatic int unsigned level_terms(input int unsigned terms, input int unsigned level);
+    int unsigned count = terms;
+    for (int unsigned l = 0; l < level; l++) count = count - count / 3;
+    return count;
+  endfunction
+
+  function automatic int unsigned tree_levels(input int unsigned terms);
+    int unsigned levels = 0;
+    for (int unsigned count = terms; count > 2; count = count - count / 3) levels++;
+    return levels;
+  endfunction
+
+  // request decode
+  localparam int unsigned L4_FIRST = l4_offset(0);
+
+  logic [LAYOUTS-1:0] req_layout;
+  logic [POSITION_W-1:0] req_l4;
   logic [5:0] tcp_length;
-  logic [31:0] ack_number;
-
-  assign tcp_length = {in_req.data_offset, 2'b00};
-  assign ack_number = in_req.seq + 32'd1;
+  logic [POSITION_W-1:0] mss_at;
+  logic [POSITION_W-1:0] ws_at;
+  logic [POSITION_W-1:0] ts_at;
+  logic [WINDOW_BYTES-1:0] nop_by_vlan;
+  logic [WINDOW_BYTES-1:0] nop_frame;
+  logic [TS_BYTES-1:0][7:0] ts_bytes;
+  logic [TS_BYTES-1:0][7:0] ts_rotated;
+  logic [MSS_BYTES-1:0][7:0] mss_pair;
 
   always_comb begin
-    for (int k = 0; k < TCP_MAX; k++) begin
-      patch[k] = '{en: 1'b0, value: 8'h00};
-
-      if (k >= 4 && k < 8) patch[k] = '{en: 1'b1, value: in_req.cookie[8*(7-k)+:8]};
-      if (k >= 8 && k < 12) patch[k] = '{en: 1'b1, value: ack_number[8*(11-k)+:8]};
-      if (k == 12) patch[k] = '{en: 1'b1, value: {in_req.data_offset, 4'b0000}};
-      if (k == 13) patch[k] = '{en: 1'b1, value: FLAGS_SYN_ACK};
-      if (k == 14) patch[k] = '{en: 1'b1, value: cfg.window[15:8]};
-      if (k == 15) patch[k] = '{en: 1'b1, value: cfg.window[7:0]};
-      if (k >= 16 && k < TCP_FIXED) patch[k] = '{en: 1'b1, value: 8'h00};
-
-      if (k >= TCP_FIXED) begin
-        if (in_req.opt.nop_mask[k-TCP_FIXED]) patch[k] = '{en: 1'b1, value: OPT_NOP};
-        if (in_req.opt.mss_present && in_req.opt.mss_offset == 6'(k - 2))
-          patch[k] = '{en: 1'b1, value: cfg.mss[15:8]};
-        if (in_req.opt.mss_present && in_req.opt.mss_offset == 6'(k - 3))
-          patch[k] = '{en: 1'b1, value: cfg.mss[7:0]};
-        if (in_req.opt.ws_present && in_req.opt.ws_offset == 6'(k - 2))
-          patch[k] = '{en: 1'b1, value: {4'b0000, cfg.ws_shift}};
-        for (int t = 0; t < 4; t++) begin
-          if (in_req.opt.ts_present && in_req.opt.ts_offset == 6'(k - 2 - t))
-            patch[k] = '{en: 1'b1, value: cfg.tsval[8*(3-t)+:8]};
-          if (in_req.opt.ts_present && in_req.opt.ts_offset == 6'(k - 6 - t))
-            patch[k] = '{en: 1'b1, value: in_req.opt.tsval[8*(3-t)+:8]};
-        end
-        if (6'(k) >= tcp_length) patch[k] = '{en: 1'b1, value: 8'h00};
-      end
+    for (int layout = 0; layout < LAYOUTS; layout++) begin
+      req_layout[layout] = in_req.ip6 == layout_ip6(layout) &&
+          int'(in_req.vlan_count) == layout % VLAN_CASES;
     end
   end
 
+  assign tcp_length = {in_req.data_offset, 2'b00};
+  assign req_l4 = POSITION_W'(L4_FIRST) + POSITION_W'({in_req.vlan_count, 2'b00}) +
+      (in_req.ip6 ? POSITION_W'(IP6_HEADER - IP4_HEADER) : '0);
+  assign mss_at = req_l4 + POSITION_W'(in_req.opt.mss_offset) + POSITION_W'(2);
+  assign ws_at = req_l4 + POSITION_W'(in_req.opt.ws_offset) + POSITION_W'(2);
+  assign ts_at = req_l4 + POSITION_W'(in_req.opt.ts_offset) + POSITION_W'(2);
+
+  // NOP mask to frame positions, first by the VLAN tags, then by the IP header
+  always_comb begin
+    nop_by_vlan = WINDOW_BYTES'(in_req.opt.nop_mask);
+    if (in_req.vlan_count == 2'd1) nop_by_vlan = nop_by_vlan << VLAN_TAG;
+    if (in_req.vlan_count == 2'd2) nop_by_vlan = nop_by_vlan << (2 * VLAN_TAG);
+    nop_frame = in_req.ip6 ? nop_by_vlan << (l4_offset(VLAN_CASES) + TCP_FIXED) :
+        nop_by_vlan << (l4_offset(0) + TCP_FIXED);
+  end
+
+  // Option values are lined up with their frame position modulo 8 (timestamps)
+  // or 2 (MSS), so the window cycle picks them by fixed wiring.
+  assign ts_bytes = {
+    in_req.opt.tsval[7:0],
+    in_req.opt.tsval[15:8],
+    in_req.opt.tsval[23:16],
+    in_req.opt.tsval[31:24],
+    cfg.tsval[7:0],
+    cfg.tsval[15:8],
+    cfg.tsval[23:16],
+    cfg.tsval[31:24]
+  };
+
+  always_comb begin
+    ts_rotated = ts_bytes;
+    if (ts_at[0]) ts_rotated = {ts_rotated[TS_BYTES-2:0], ts_rotated[TS_BYTES-1]};
+    if (ts_at[1]) ts_rotated = {ts_rotated[TS_BYTES-3:0], ts_rotated[TS_BYTES-1:TS_BYTES-2]};
+    if (ts_at[2]) ts_rotated = {ts_rotated[TS_BYTES-5:0], ts_rotated[TS_BYTES-1:TS_BYTES-4]};
+  end
+
+  assign mss_pair = mss_at[0] ? {cfg.mss[15:8], cfg.mss[7:0]} : {cfg.mss[7:0], cfg.mss[15:8]};
+
   // capture of the first beat
+  logic capture;
   logic [DATA_W-1:0] first_q;
-  patch_byte_t [TCP_MAX-1:0] patch_q;
-  logic [1:0] vlan_q;
-  logic ip6_q;
-  logic [5:0] tcp_length_q;
+  logic [LAYOUTS-1:0] layout_q;
+  logic [3:0] data_offset_q;
   logic [7:0] ttl_q;
+  logic [COOKIE_W-1:0] cookie_q;
+  logic [31:0] ack_q;
+  logic [15:0] window_q;
+  logic mss_present_q;
+  logic [POSITION_W-1:0] mss_at_q;
+  logic [MSS_BYTES-1:0][7:0] mss_pair_q;
+  logic ws_present_q;
+  logic [POSITION_W-1:0] ws_at_q;
+  logic [3:0] ws_shift_q;
+  logic ts_present_q;
+  logic [POSITION_W-1:0] ts_at_q;
+  logic [TS_BYTES-1:0][7:0] ts_rotated_q;
+  logic [HEADER_END-1:OPT_FIRST] nop_q;
   logic [ENTRY_W-1:0] entry_q;
   logic single_q;
   logic pending_q;
-  logic capture;
 
   assign capture = in_valid && in_sof;
 
   always_ff @(posedge clk) begin
     if (capture) begin
       first_q <= in_beat.data;
-      patch_q <= patch;
-      vlan_q <= in_req.vlan_count;
-      ip6_q <= in_req.ip6;
-      tcp_length_q <= tcp_length;
+      layout_q <= req_layout;
+      data_offset_q <= in_req.data_offset;
       ttl_q <= in_req.ip6 ? cfg.hop_limit : cfg.ttl;
+      cookie_q <= in_req.cookie;
+      ack_q <= in_req.seq + 32'd1;
+      window_q <= cfg.window;
+      mss_present_q <= in_req.opt.mss_present;
+      mss_at_q <= mss_at;
+      mss_pair_q <= mss_pair;
+      ws_present_q <= in_req.opt.ws_present;
+      ws_at_q <= ws_at;
+      ws_shift_q <= cfg.ws_shift;
+      ts_present_q <= in_req.opt.ts_present;
+      ts_at_q <= ts_at;
+      ts_rotated_q <= ts_rotated;
+      nop_q <= nop_frame[HEADER_END-1:OPT_FIRST];
       entry_q <= in_entry;
     end
   end
@@ -139,131 +267,262 @@ module wt_synack_build #(
     end
   end
 
-  // window rewrite
+  // window
   logic window_valid;
   window_t window;
-  window_t rewritten;
-  logic [15:0] ip4_total;
-  logic [15:0] ip6_payload;
-  logic [LENGTH_W-1:0] frame_length;
+  logic [5:0] tcp_length_q;
+  logic [POSITION_W-1:0] header_end;
+  logic [7:0] ip4_total;
 
   assign window_valid = single_q || (pending_q && in_valid);
   assign window = {(pending_q ? in_beat.data : DATA_W'(0)), first_q};
-  assign ip4_total = 16'(IP4_HEADER) + 16'(tcp_length_q);
-  assign ip6_payload = 16'(tcp_length_q);
+  assign tcp_length_q = {data_offset_q, 2'b00};
+  assign ip4_total = 8'(IP4_HEADER) + 8'(tcp_length_q);
+
+  always_comb begin
+    header_end = '0;
+    for (int layout = 0; layout < LAYOUTS; layout++) begin
+      if (layout_q[layout]) header_end = POSITION_W'(l4_offset(layout));
+    end
+    header_end = header_end + POSITION_W'(tcp_length_q);
+  end
+
+  // source selects, one-hot per byte
+  logic [WINDOW_BYTES-1:0][SOURCES-1:0] select;
+
+  always_comb begin
+    select = '0;
+    for (int layout = 0; layout < LAYOUTS; layout++) begin
+      for (int b = 0; b < WINDOW_BYTES; b++) begin
+        int l3;
+        int l4;
+        l3 = l3_offset(layout);
+        l4 = l4_offset(layout);
+
+        // IP header
+        if (!layout_ip6(layout)) begin
+          if (in_range(b, l3 + 2, 2)) select[b][FIELD_TOTAL] |= layout_q[layout];
+          if (b == l3 + 8) select[b][FIELD_TTL] |= layout_q[layout];
+          if (in_range(b, l3 + 12, 4)) select[b][FROM_UP4] |= layout_q[layout];
+          if (in_range(b, l3 + 16, 4)) select[b][FROM_DOWN4] |= layout_q[layout];
+        end else begin
+          if (in_range(b, l3 + 4, 2)) select[b][FIELD_PAYLOAD] |= layout_q[layout];
+          if (b == l3 + 7) select[b][FIELD_TTL] |= layout_q[layout];
+          if (in_range(b, l3 + 8, 16)) select[b][FROM_UP16] |= layout_q[layout];
+          if (in_range(b, l3 + 24, 16)) select[b][FROM_DOWN16] |= layout_q[layout];
+        end
+
+        // TCP header
+        if (in_range(b, l4, 2)) select[b][FROM_UP2] |= layout_q[layout];
+        if (in_range(b, l4 + 2, 2)) select[b][FROM_DOWN2] |= layout_q[layout];
+        if (in_range(b, l4 + 4, 4)) select[b][FIELD_COOKIE] |= layout_q[layout];
+        if (in_range(b, l4 + 8, 4)) select[b][FIELD_ACK] |= layout_q[layout];
+        if (b == l4 + 12) select[b][FIELD_OFFSET] |= layout_q[layout];
+        if (b == l4 + 13) select[b][FIELD_FLAGS] |= layout_q[layout];
+        if (in_range(b, l4 + 14, 2)) select[b][FIELD_WINDOW] |= layout_q[layout];
+        if (in_range(b, l4 + 16, 4)) select[b][FIELD_ZERO] |= layout_q[layout];
+      end
+    end
+  end
+
+  // option positions
+  logic [WINDOW_BYTES-1:0] mss_start;
+  logic [WINDOW_BYTES-1:0] ws_start;
+  logic [WINDOW_BYTES/TS_BYTES-1:0] ts_octet;
+  logic [TS_BYTES-1:0] ts_from;
+  logic [WINDOW_BYTES/4-1:0] group_past_end;
+  logic [HEADER_END-1:OPT_FIRST] mss_hit;
+  logic [HEADER_END-1:OPT_FIRST] ws_hit;
+  logic [HEADER_END-1:OPT_FIRST] ts_hit;
+  logic [HEADER_END-1:OPT_FIRST] past_end;
+
+  function automatic logic [WINDOW_BYTES-1:0] decode(input logic [POSITION_W-1:0] position,
+                                                     input logic enable);
+    logic [WINDOW_BYTES/16-1:0] high;
+    logic [15:0] low;
+    logic [WINDOW_BYTES-1:0] one_hot;
+    for (int i = 0; i < WINDOW_BYTES / 16; i++) high[i] = enable && position[6:4] == 3'(i);
+    for (int i = 0; i < 16; i++) low[i] = position[3:0] == 4'(i);
+    for (int b = 0; b < WINDOW_BYTES; b++) one_hot[b] = high[b/16] && low[b%16];
+    return one_hot;
+  endfunction
+
+  assign mss_start = decode(mss_at_q, mss_present_q);
+  assign ws_start  = decode(ws_at_q, ws_present_q);
+
+  // A timestamp field spans eight bytes from its start, so a byte is inside
+  // when it sits in the start octet at or past the start, or in the next octet
+  // before it.
+  always_comb begin
+    for (int i = 0; i < WINDOW_BYTES / TS_BYTES; i++) begin
+      ts_octet[i] = ts_present_q && ts_at_q[6:3] == 4'(i);
+    end
+    for (int i = 0; i < TS_BYTES; i++) ts_from[i] = 3'(i) >= ts_at_q[2:0];
+  end
+
+  // Every header ends two bytes past a multiple of four, so the end compare
+  // works on four-byte groups.
+  always_comb begin
+    for (int g = 0; g < WINDOW_BYTES / 4; g++) group_past_end[g] = 5'(g) >= header_end[6:2];
+  end
+
+  always_comb begin
+    for (int b = OPT_FIRST; b < HEADER_END; b++) begin
+      mss_hit[b] = mss_start[b] || mss_start[b-1];
+      ws_hit[b] = ws_start[b];
+      ts_hit[b] = ts_octet[b/TS_BYTES] && ts_from[b%TS_BYTES] ||
+          ts_octet[b/TS_BYTES-1] && !ts_from[b%TS_BYTES];
+      past_end[b] = (b % 4 >= 2) ? group_past_end[b/4] : group_past_end[b/4-1];
+    end
+  end
+
+  // rewrite
+  window_t rewritten;
 
   function automatic logic [7:0] window_byte(input window_t bytes, input int position);
     if (position < 0 || position >= WINDOW_BYTES) return 8'h00;
     return bytes[position];
   endfunction
 
-  function automatic patch_byte_t patch_byte(input patch_byte_t [TCP_MAX-1:0] bytes,
-                                             input int position);
-    if (position < 0 || position >= TCP_MAX) return '{en: 1'b0, value: 8'h00};
-    return bytes[position];
-  endfunction
-
   always_comb begin
     for (int b = 0; b < WINDOW_BYTES; b++) begin
-      rewritten[b] = window[b];
+      logic [SOURCES-1:0][7:0] candidate;
+      logic [7:0] value;
+      logic taken;
 
-      // Ethernet addresses
-      if (b < 6) rewritten[b] = window_byte(window, b + 6);
-      else if (b < 12) rewritten[b] = window_byte(window, b - 6);
+      candidate[FROM_UP2] = window_byte(window, b + 2);
+      candidate[FROM_DOWN2] = window_byte(window, b - 2);
+      candidate[FROM_UP4] = window_byte(window, b + 4);
+      candidate[FROM_DOWN4] = window_byte(window, b - 4);
+      candidate[FROM_UP16] = window_byte(window, b + 16);
+      candidate[FROM_DOWN16] = window_byte(window, b - 16);
+      candidate[FIELD_TOTAL] = (b % 2 == 0) ? 8'h00 : ip4_total;
+      candidate[FIELD_PAYLOAD] = (b % 2 == 0) ? 8'h00 : 8'(tcp_length_q);
+      candidate[FIELD_TTL] = ttl_q;
+      candidate[FIELD_COOKIE] = cookie_q[8*(3-(b+2)%4)+:8];
+      candidate[FIELD_ACK] = ack_q[8*(3-(b+2)%4)+:8];
+      candidate[FIELD_OFFSET] = {data_offset_q, 4'b0000};
+      candidate[FIELD_FLAGS] = FLAGS_SYN_ACK;
+      candidate[FIELD_WINDOW] = window_q[8*(1-b%2)+:8];
+      candidate[FIELD_ZERO] = 8'h00;
 
-      for (int v = 0; v < 3; v++) begin
-        if (int'(vlan_q) == v) begin
-          // IP header
-          if (!ip6_q) begin
-            if (b == l3_offset(v) + 2) rewritten[b] = ip4_total[15:8];
-            if (b == l3_offset(v) + 3) rewritten[b] = ip4_total[7:0];
-            if (b == l3_offset(v) + 8) rewritten[b] = ttl_q;
-            if (b >= l3_offset(v) + 12 && b < l3_offset(v) + 16)
-              rewritten[b] = window_byte(window, b + 4);
-            if (b >= l3_offset(v) + 16 && b < l3_offset(v) + 20)
-              rewritten[b] = window_byte(window, b - 4);
-          end else begin
-            if (b == l3_offset(v) + 4) rewritten[b] = ip6_payload[15:8];
-            if (b == l3_offset(v) + 5) rewritten[b] = ip6_payload[7:0];
-            if (b == l3_offset(v) + 7) rewritten[b] = ttl_q;
-            if (b >= l3_offset(v) + 8 && b < l3_offset(v) + 24)
-              rewritten[b] = window_byte(window, b + 16);
-            if (b >= l3_offset(v) + 24 && b < l3_offset(v) + 40)
-              rewritten[b] = window_byte(window, b - 16);
-          end
+      value = '0;
+      for (int s = 0; s < SOURCES; s++) value |= {8{select[b][s]}} & candidate[s];
+      taken = |select[b];
 
-          // TCP header and options
-          if (b >= l4_offset(v, ip6_q) && b < l4_offset(v, ip6_q) + 2)
-            rewritten[b] = window_byte(window, b + 2);
-          if (b >= l4_offset(v, ip6_q) + 2 && b < l4_offset(v, ip6_q) + 4)
-            rewritten[b] = window_byte(window, b - 2);
-          if (patch_byte(patch_q, b - l4_offset(v, ip6_q)).en)
-            rewritten[b] = patch_byte(patch_q, b - l4_offset(v, ip6_q)).value;
-          if (b >= l4_offset(v, ip6_q) + TCP_MAX) rewritten[b] = 8'h00;
-        end
+      if (b >= OPT_FIRST && b < HEADER_END) begin
+        value |= {8{mss_hit[b]}} & mss_pair_q[b%MSS_BYTES];
+        value |= {8{ws_hit[b]}} & {4'b0000, ws_shift_q};
+        value |= {8{ts_hit[b]}} & ts_rotated_q[b%TS_BYTES];
+        value |= {8{nop_q[b]}} & OPT_NOP;
+        taken |= mss_hit[b] || ws_hit[b] || ts_hit[b] || nop_q[b];
+      end
+
+      rewritten[b] = value | ({8{!taken}} & window[b]);
+      if (b >= OPT_FIRST && b < HEADER_END && past_end[b]) rewritten[b] = 8'h00;
+      if (b < MAC_BYTES) rewritten[b] = window[b+MAC_BYTES];
+      else if (b < 2 * MAC_BYTES) rewritten[b] = window[b-MAC_BYTES];
+      if (b >= HEADER_END) rewritten[b] = 8'h00;
+    end
+  end
+
+  // TCP sum over the pseudo-header and the rewritten header, which runs on
+  // from the addresses in both IP versions and is zero past its end
+  logic [TCP_TERMS-1:0][SUM_W-1:0] tcp_terms;
+
+  always_comb begin
+    for (int w = 0; w < SUM_WORDS; w++) begin
+      int   position;
+      logic counted;
+      position = 2 * (SUM_FIRST_WORD + w);
+      counted  = 1'b0;
+      for (int layout = 0; layout < LAYOUTS; layout++) begin
+        if (position >= l3_offset(layout) + (layout_ip6(layout) ? 8 : 12))
+          counted |= layout_q[layout];
+      end
+      tcp_terms[w] = {SUM_W{counted}} & {rewritten[position], rewritten[position+1]};
+    end
+    tcp_terms[SUM_WORDS] = PROTO_TCP + SUM_W'(tcp_length_q);
+  end
+
+  // IPv4 header checksum, adjusted from the received one for the new TTL and
+  // total length (RFC 1624 eqn. 3)
+  logic [IP_TERMS-1:0][SUM_W-1:0] ip_terms;
+
+  always_comb begin
+    logic [SUM_W-1:0] old_total;
+    logic [SUM_W-1:0] old_ttl_word;
+    logic [SUM_W-1:0] old_checksum;
+    logic [7:0] protocol;
+    old_total = '0;
+    old_ttl_word = '0;
+    old_checksum = '0;
+    protocol = '0;
+    for (int layout = 0; layout < VLAN_CASES; layout++) begin
+      int l3;
+      l3 = l3_offset(layout);
+      if (layout_q[layout]) begin
+        old_total = {window[l3+2], window[l3+3]};
+        old_ttl_word = {window[l3+8], window[l3+9]};
+        old_checksum = {window[l3+10], window[l3+11]};
+        protocol = window[l3+9];
+      end
+    end
+    ip_terms = {~old_checksum, ~old_ttl_word, {ttl_q, protocol}, ~old_total, 8'h00, ip4_total};
+  end
+
+  // carry-save trees, end-around carry
+  localparam int unsigned TCP_LEVELS = tree_levels(TCP_TERMS);
+
+  logic [SUM_W-1:0] tcp_sum[2];
+  logic [SUM_W-1:0] ip_sum [2];
+
+  for (genvar l = 0; l <= TCP_LEVELS; l++) begin : g_tcp_level
+    localparam int unsigned TERMS = level_terms(TCP_TERMS, l);
+    logic [SUM_W-1:0] terms[TERMS];
+
+    if (l == 0) begin : g_leaf
+      for (genvar t = 0; t < TERMS; t++) begin : g_term
+        assign terms[t] = tcp_terms[t];
+      end
+    end else begin : g_reduce
+      localparam int unsigned PREVIOUS = level_terms(TCP_TERMS, l - 1);
+      localparam int unsigned GROUPS = PREVIOUS / 3;
+      for (genvar g = 0; g < GROUPS; g++) begin : g_group
+        assign {terms[2*g], terms[2*g+1]} = compress(
+            g_tcp_level[l-1].terms[3*g],
+            g_tcp_level[l-1].terms[3*g+1],
+            g_tcp_level[l-1].terms[3*g+2]
+        );
+      end
+      for (genvar t = 3 * GROUPS; t < PREVIOUS; t++) begin : g_pass
+        assign terms[t-GROUPS] = g_tcp_level[l-1].terms[t];
       end
     end
   end
 
-  always_comb begin
-    frame_length = LENGTH_W'(l4_offset(int'(vlan_q), ip6_q)) + LENGTH_W'(tcp_length_q);
-    if (frame_length < LENGTH_W'(MIN_FRAME)) frame_length = LENGTH_W'(MIN_FRAME);
-  end
-
-  // TCP checksum sums
-  // The SYN-ACK has no payload, so we sum the rewritten header and the
-  // pseudo-header directly instead of adjusting the received checksum. The
-  // addresses sit right below the TCP header in both IP versions, which makes
-  // the summed range one run of words from the source address up.
-  logic [SUM_W-1:0] sum_low;
-  logic [SUM_W-1:0] sum_high;
-  int sum_start;
+  assign tcp_sum = g_tcp_level[TCP_LEVELS].terms;
 
   always_comb begin
-    sum_start = l3_offset(int'(vlan_q)) + (ip6_q ? 8 : 12);
-    sum_low   = SUM_W'(PROTO_TCP) + SUM_W'(tcp_length_q);
-    sum_high  = '0;
-    for (int k = FIRST_WORD; k < WINDOW_WORDS; k++) begin
-      if (2 * k >= sum_start) begin
-        if (k < SPLIT_WORD) sum_low = sum_low + SUM_W'({rewritten[2*k], rewritten[2*k+1]});
-        else sum_high = sum_high + SUM_W'({rewritten[2*k], rewritten[2*k+1]});
-      end
-    end
+    logic [SUM_W-1:0] first [2];
+    logic [SUM_W-1:0] second[2];
+    {first[0], first[1]}   = compress(ip_terms[0], ip_terms[1], ip_terms[2]);
+    {second[0], second[1]} = compress(first[0], first[1], ip_terms[3]);
+    {ip_sum[0], ip_sum[1]} = compress(second[0], second[1], ip_terms[4]);
   end
 
-  // IPv4 header checksum, RFC 1624 eqn. 3
-  // We adjust the received checksum for the new TTL and total length. A wrong
-  // received checksum gets the SYN-ACK discarded, so the result is only used
-  // when its starting point is right.
-  logic [IP_SUM_W-1:0] ip_sum;
+  // early bytes to the queue
+  assign early_valid  = window_valid;
+  assign early_entry  = entry_q;
+  assign early_window = rewritten;
+  assign early_length = (header_end < POSITION_W'(MIN_FRAME)) ? LENGTH_W'(MIN_FRAME) : header_end;
 
-  always_comb begin
-    logic [15:0] old_checksum;
-    logic [15:0] old_ttl_word;
-    logic [15:0] new_ttl_word;
-    logic [15:0] old_total;
-    int l3;
-    l3 = l3_offset(int'(vlan_q));
-    old_checksum = {window_byte(window, l3 + 10), window_byte(window, l3 + 11)};
-    old_ttl_word = {window_byte(window, l3 + 8), window_byte(window, l3 + 9)};
-    new_ttl_word = {ttl_q, window_byte(window, l3 + 9)};
-    old_total = {window_byte(window, l3 + 2), window_byte(window, l3 + 3)};
-    old_checksum = ~old_checksum;
-    old_ttl_word = ~old_ttl_word;
-    old_total = ~old_total;
-    ip_sum = IP_SUM_W'(old_checksum) + IP_SUM_W'(old_ttl_word) + IP_SUM_W'(new_ttl_word) +
-        IP_SUM_W'(old_total) + IP_SUM_W'(ip4_total);
-  end
-
-  // stage 1 registers
+  // late bytes wait for the sums, the other bytes of the register stay zero
   logic s1_valid_q;
   window_t s1_bytes_q;
-  logic [SUM_W-1:0] s1_sum_low_q;
-  logic [SUM_W-1:0] s1_sum_high_q;
-  logic [IP_SUM_W-1:0] s1_ip_sum_q;
-  logic [1:0] s1_vlan_q;
-  logic s1_ip6_q;
-  logic [LENGTH_W-1:0] s1_length_q;
+  logic [SUM_W-1:0] s1_tcp_sum_q[2];
+  logic [SUM_W-1:0] s1_ip_sum_q[2];
+  logic [LAYOUTS-1:0] s1_layout_q;
   logic [ENTRY_W-1:0] s1_entry_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -273,47 +532,34 @@ module wt_synack_build #(
 
   always_ff @(posedge clk) begin
     if (window_valid) begin
-      s1_bytes_q <= rewritten;
-      s1_sum_low_q <= sum_low;
-      s1_sum_high_q <= sum_high;
-      s1_ip_sum_q <= ip_sum;
-      s1_vlan_q <= vlan_q;
-      s1_ip6_q <= ip6_q;
-      s1_length_q <= frame_length;
-      s1_entry_q <= entry_q;
+      for (int b = 0; b < WINDOW_BYTES; b++) begin
+        if (LATE_BYTES[b]) s1_bytes_q[b] <= rewritten[b];
+        else s1_bytes_q[b] <= 8'h00;
+      end
+      s1_tcp_sum_q <= tcp_sum;
+      s1_ip_sum_q  <= ip_sum;
+      s1_layout_q  <= layout_q;
+      s1_entry_q   <= entry_q;
     end
   end
 
   // fold and insert checksums
-  // Both end-around results are formed side by side to keep one adder off
-  // the path into the queue RAM.
-  function automatic logic [15:0] fold(input logic [TOTAL_W-1:0] sum);
-    logic [16:0] low;
-    logic [15:0] low_plus;
-    low = 17'(sum[15:0]) + 17'(sum[TOTAL_W-1:16]);
-    low_plus = low[15:0] + 16'd1;
-    return low[16] ? low_plus : low[15:0];
-  endfunction
-
-  logic [15:0] tcp_checksum;
-  logic [15:0] ip_checksum;
+  logic [SUM_W-1:0] tcp_checksum;
+  logic [SUM_W-1:0] ip_checksum;
   window_t final_bytes;
 
-  assign tcp_checksum = ~fold(TOTAL_W'(s1_sum_low_q) + TOTAL_W'(s1_sum_high_q));
-  assign ip_checksum  = ~fold(TOTAL_W'(s1_ip_sum_q));
+  assign tcp_checksum = ~fold(s1_tcp_sum_q[0], s1_tcp_sum_q[1]);
+  assign ip_checksum  = ~fold(s1_ip_sum_q[0], s1_ip_sum_q[1]);
 
   always_comb begin
     final_bytes = s1_bytes_q;
-    for (int v = 0; v < 3; v++) begin
-      if (int'(s1_vlan_q) == v) begin
-        if (!s1_ip6_q) begin
-          final_bytes[l3_offset(v)+10] = ip_checksum[15:8];
-          final_bytes[l3_offset(v)+11] = ip_checksum[7:0];
-          final_bytes[l4_offset(v, 1'b0)+16] = tcp_checksum[15:8];
-          final_bytes[l4_offset(v, 1'b0)+17] = tcp_checksum[7:0];
-        end else begin
-          final_bytes[l4_offset(v, 1'b1)+16] = tcp_checksum[15:8];
-          final_bytes[l4_offset(v, 1'b1)+17] = tcp_checksum[7:0];
+    for (int layout = 0; layout < LAYOUTS; layout++) begin
+      if (s1_layout_q[layout]) begin
+        final_bytes[l4_offset(layout)+16] = tcp_checksum[15:8];
+        final_bytes[l4_offset(layout)+17] = tcp_checksum[7:0];
+        if (!layout_ip6(layout)) begin
+          final_bytes[l3_offset(layout)+10] = ip_checksum[15:8];
+          final_bytes[l3_offset(layout)+11] = ip_checksum[7:0];
         end
       end
     end
@@ -321,30 +567,43 @@ module wt_synack_build #(
 
   assign write_valid  = s1_valid_q;
   assign write_entry  = s1_entry_q;
-  assign write_low    = final_bytes[BEAT_BYTES-1:0];
-  assign write_high   = final_bytes[WINDOW_BYTES-1:BEAT_BYTES];
-  assign write_length = s1_length_q;
+  assign write_window = final_bytes;
 
-  // The window already holds these values, and the VLAN count and IP version
-  // give the offsets.
+  // The window holds these values, and the VLAN count and IP version give the
+  // offsets.
   logic unused_request;
-  assign unused_request = ^{in_req.l3_offset, in_req.l4_length, in_req.opt.malformed,
-                            in_req.opt.mss, in_req.opt.ws_shift, in_req.opt.sackp_present,
-                            in_req.opt.tsecr, in_beat.keep, in_beat.user};
+  assign unused_request = ^{in_req.l3_offset, in_req.l4_offset, in_req.l4_length,
+                            in_req.opt.malformed, in_req.opt.mss, in_req.opt.ws_shift,
+                            in_req.opt.sackp_present, in_req.opt.tsecr, in_beat.keep,
+                            in_beat.user, nop_frame[OPT_FIRST-1:0],
+                            nop_frame[WINDOW_BYTES-1:HEADER_END]};
 
   // assertions
+  function automatic logic option_inside(input logic [5:0] offset, input int length);
+    return int'(offset) >= TCP_FIXED && int'(offset) + length <= int'(tcp_length);
+  endfunction
+
   a_no_sof_pending :
   assert property (@(posedge clk) disable iff (!rst_n) capture |-> !pending_q);
-  a_l4_class :
+  a_layout :
   assert property (@(posedge clk) disable iff (!rst_n)
-      capture |-> in_req.vlan_count <= 2'd2 &&
-      int'(in_req.l4_offset) == l4_offset(
-      int'(in_req.vlan_count), in_req.ip6
-  ));
+      capture |-> in_req.vlan_count <= 2'd2 && in_req.l4_offset == 8'(req_l4));
   a_header_size :
   assert property (@(posedge clk) disable iff (!rst_n) capture |-> in_req.data_offset >= 4'd5);
+  a_options_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture |->
+      (!in_req.opt.mss_present || option_inside(
+      in_req.opt.mss_offset, 4
+  )) && (!in_req.opt.ws_present || option_inside(
+      in_req.opt.ws_offset, 3
+  )) && (!in_req.opt.ts_present || option_inside(
+      in_req.opt.ts_offset, 10
+  )));
   a_one_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       single_q |-> !(pending_q && in_valid && !in_sof));
+  a_layout_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) window_valid |-> $onehot(layout_q));
 
 endmodule
