@@ -18,9 +18,11 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_F)
 
-# default arms of fully enumerated cases stay, so that an illegal state decodes safely
+# Waivers: default arms of fully enumerated cases stay, so that an illegal state
+# decodes safely; sized casts of constants stay explicit even where the width
+# happens to be 32, which slang calls a useless cast
 lint-slang:
-	slang --top $(TOP) -f $(RTL_F) -Wextra -Wno-case-redundant-default -Werror
+	slang --top $(TOP) -f $(RTL_F) -Wextra -Wno-case-redundant-default -Wno-useless-cast -Werror
 
 # elab: Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets
 elab:

@@ -1,0 +1,128 @@
+Wateree-SYNP design notes
+=========================
+
+These notes explain how the RTL is built, unit by unit, for a colleague who
+has read the specification. The specification says what the ports do. This
+document says how we get there and why some choices look the way they do.
+
+Receive pipeline
+----------------
+
+Every unit on the receive path has a fixed latency and takes one record a
+cycle, so nothing on that path ever stalls. The package ``wt_synp_pkg``
+holds the timing contract as constants, counted in cycles after a frame's
+first beat on MAC RX.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Step
+     - Cycle
+     - Unit
+   * - Accepted beat with start of frame
+     - 1
+     - parser (``wt_rx_frame_track``)
+   * - Header record
+     - 6
+     - parser (``wt_rx_realign``, ``wt_rx_header``)
+   * - Policy result
+     - 10
+     - register unit (``wt_policy_match``)
+   * - Option record
+     - 16
+     - parser (``wt_tcp_options``)
+   * - Digest, filter lookup and cookie request issued
+     - 36
+     - flow hasher, verdict
+   * - Filter hit
+     - 44
+     - cuckoo filter
+   * - Cookie result
+     - 56
+     - cookie engine
+   * - Decision
+     - 58
+     - verdict (``wt_verdict_classify``, ``wt_pending``)
+   * - Steered beat
+     - 60
+     - verdict (``wt_delay_line``)
+   * - Host RX
+     - 64
+     - host unit (``wt_host_fifo``)
+
+Parser and realigner
+~~~~~~~~~~~~~~~~~~~~
+
+The realigner builds the 128-byte header window from the registered first
+beat and the live second beat, zero-filled past TKEEP and past TLAST, so a
+single-beat frame never sees the next frame's bytes. It then drops the VLAN
+tags so that the IP header starts at byte 0, which leaves only the IPv4 or
+IPv6 choice for the TCP header. The option parser is a start chain of ten
+stages with four byte positions each: every position already knows where
+the next option would start if one started there, and a stage only settles
+which of its positions really start an option. The checksum unit sums each
+beat as 32 masked 16-bit words on the frame's own alignment and accumulates
+them per frame. Frame status leaves 6 cycles after TLAST.
+
+Flow hasher and cookie engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both are chains of ``wt_siphash_round``, one 64-bit half-round per stage.
+The flow hasher runs 28 half-rounds over five message words, carrying each
+word only until the stage that absorbs it. The cookie engine runs 16
+half-rounds over two words. It samples the epoch, both keys and both MSS
+tables once, at its input, and carries only the selected key's effect in the
+SipHash state, so a rollover in mid-pipeline changes nothing for a packet
+already inside. The MSS index search runs beside the first stages.
+
+Cuckoo filter
+~~~~~~~~~~~~~
+
+The banks are 16 single-port RAMs of 2,048 words of 96 bits (two buckets a
+word), eight per bank group. A lookup reads one bank in each group every
+cycle and has absolute priority. Its pipeline samples the stash and the
+victim register in the cycle of its bank reads and compares all of them
+with the 8 slots. Commands run one at a time through the maintenance
+engine (``wt_cuckoo_command``), which reads only banks the lookup leaves
+free and writes whole words back. The relocation chain
+(``wt_cuckoo_chain``) runs beside it with its own victim register and a
+stash reservation, and a scoreboard (``wt_cuckoo_scoreboard``) keeps the two
+off each other's words. The flush sweep (``wt_cuckoo_sweep``) clears all
+banks in parallel, word by word, yielding to lookups.
+
+Verdict and delay line
+~~~~~~~~~~~~~~~~~~~~~~
+
+Parse records wait in 64-deep 1R1W RAMs indexed by the arrival cycle rather
+than in flop pipelines. The classification table is one registered stage
+after the cookie result, with the pending table compared the cycle before
+and a bypass for an entry written in the same cycle. The pending table
+stores the member of the bucket pair whose group bit is clear, so one
+compare per entry covers both members. Beats wait in a 64-deep RAM and are
+steered at cycle 60 with the frame's decision, and each frame's status
+joins its TLAST beat there.
+
+Host unit, SYN-ACK builder and arbiter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host FIFO writes each admitted beat at once, and its read side follows
+the write pointer two cycles late, which gives the fixed 4 cycles from the
+steering stage to Host RX. The builder rewrites the SYN's first two beats
+in the cycle after its first beat, with every output byte an AND-OR of a
+few one-hot candidates decoded once from the six header layouts. It writes
+the SYN-ACK's bytes into the queue in that cycle, and the bytes that can
+hold a checksum into a second queue RAM one cycle later, once the sums are
+folded. The SYN-ACK then waits until its SYN's status has arrived. The TCP checksum of the SYN-ACK is computed over
+its new header and pseudo-header, which is exact because the SYN-ACK has no
+payload. The IPv4 header checksum is updated incrementally. The arbiter
+grants at frame boundaries with a two-entry skid buffer in front of MAC TX.
+
+Register unit
+~~~~~~~~~~~~~
+
+The AXI4-Lite slave serves reads and writes independently. Policy entries
+are staged and copied to the active table in one cycle. The policy match
+compares all 16 entries in parallel over four stages, and the rate meters
+update in a pipeline that forwards a count to the next request for the same
+meter. Counters are 64 bits with the carry into the upper half registered.
