@@ -44,6 +44,7 @@ test-one: build-budget build-filter build-top
 include dv/top/top.mk
 include dv/filter/filter.mk
 include dv/budget/budget.mk
+include formal/formal.mk
 -include syn/syn.mk
 
 clean:

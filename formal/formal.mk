@@ -1,0 +1,57 @@
+# formal: SymbiYosys proofs of the reduced filter and the FIFOs, then their concurrent SVA in Verilator
+
+FORMAL_BUILD := $(abspath $(BUILD)/formal)
+FORMAL_SBY ?= sby
+
+# job name, sby file and task
+FORMAL_JOBS := \
+    fifo_depth3:wt_fifo:depth3 \
+    fifo_depth4:wt_fifo:depth4 \
+    cuckoo_control:wt_cuckoo:control \
+    cuckoo_progress:wt_cuckoo:progress \
+    cuckoo_contents:wt_cuckoo:contents \
+    host_fifo_order:wt_host_fifo:order \
+    host_fifo_entry:wt_host_fifo:entry
+
+FORMAL_NAMES := $(foreach job,$(FORMAL_JOBS),$(word 1,$(subst :, ,$(job))))
+
+FORMAL_SIM_SOURCES := \
+    rtl/lint/waivers.vlt \
+    formal/waivers.vlt \
+    rtl/wt_synp_pkg.sv \
+    rtl/common/wt_ram_sp.sv \
+    rtl/common/wt_ram_1r1w.sv \
+    rtl/common/wt_fifo.sv \
+    -f rtl/filter/wt_cuckoo_filter.f \
+    rtl/host/wt_host_fifo.sv \
+    formal/wt_host_fifo_formal_dut.sv \
+    formal/wt_host_fifo_formal.sv \
+    formal/wt_fifo_formal_dut.sv \
+    formal/wt_fifo_formal.sv \
+    formal/wt_cuckoo_formal_dut.sv \
+    formal/wt_cuckoo_formal.sv \
+    formal/wt_formal_tb.sv
+
+.PHONY: formal formal-prove formal-sim $(addprefix formal-,$(FORMAL_NAMES))
+
+formal: formal-prove formal-sim
+
+formal-prove: $(addprefix formal-,$(FORMAL_NAMES))
+
+# sby exits 0 only on PASS, and an undecided proof, a time-out or a missing tool all fail here
+define FORMAL_JOB_RULE
+formal-$(word 1,$(subst :, ,$(1))):
+	mkdir -p $(FORMAL_BUILD)
+	cd formal && $(FORMAL_SBY) -f -d $(FORMAL_BUILD)/$(word 1,$(subst :, ,$(1))) \
+	    $(word 2,$(subst :, ,$(1))).sby $(word 3,$(subst :, ,$(1)))
+	grep -q "^PASS " $(FORMAL_BUILD)/$(word 1,$(subst :, ,$(1)))/status
+	@echo "formal $(word 1,$(subst :, ,$(1))): PASS"
+endef
+
+$(foreach job,$(FORMAL_JOBS),$(eval $(call FORMAL_JOB_RULE,$(job))))
+
+formal-sim:
+	mkdir -p $(FORMAL_BUILD)/sim
+	$(VERILATOR) --binary --timing -Wall --assert -j 2 --Mdir $(FORMAL_BUILD)/sim \
+	    --top-module wt_formal_tb -o wt_formal_tb $(FORMAL_SIM_SOURCES)
+	$(FORMAL_BUILD)/sim/wt_formal_tb

@@ -1,0 +1,147 @@
+// Reduced wt_cuckoo_filter with its internal handshakes brought out for the proofs
+module wt_cuckoo_formal_dut #(
+    parameter int unsigned STASH_ENTRIES = 4,
+    parameter int unsigned MAX_RELOCATIONS = 8,
+    parameter int unsigned DRAIN_LEVEL = 2,
+    localparam wt_synp_pkg::wt_synp_cfg_t CFG = '{
+        index_w: wt_synp_pkg::WT_CFG_SMALL.index_w,
+        stash_entries: STASH_ENTRIES,
+        max_relocations: MAX_RELOCATIONS,
+        stash_drain_level: DRAIN_LEVEL,
+        pending_entries: wt_synp_pkg::WT_CFG_SMALL.pending_entries,
+        pending_clear_delay: wt_synp_pkg::WT_CFG_SMALL.pending_clear_delay,
+        fwd_latency: wt_synp_pkg::WT_CFG_SMALL.fwd_latency,
+        host_fifo_beats: wt_synp_pkg::WT_CFG_SMALL.host_fifo_beats,
+        synack_queue_frames: wt_synp_pkg::WT_CFG_SMALL.synack_queue_frames,
+        htx_fifo_beats: wt_synp_pkg::WT_CFG_SMALL.htx_fifo_beats,
+        cmd_fifo_depth: wt_synp_pkg::WT_CFG_SMALL.cmd_fifo_depth,
+        cpl_fifo_depth: wt_synp_pkg::WT_CFG_SMALL.cpl_fifo_depth
+    },
+    localparam int unsigned GROUPS = 2,
+    localparam int unsigned OWNERS = 2,
+    localparam int unsigned BANKS = wt_synp_pkg::BANKS_PER_GROUP,
+    localparam int unsigned BANK_SEL_W = wt_synp_pkg::BANK_SEL_W,
+    localparam int unsigned WORD_AW = CFG.index_w - 5,
+    localparam int unsigned WORD_ID_W = BANK_SEL_W + WORD_AW,
+    localparam int unsigned INDEX_W = wt_synp_pkg::INDEX_W,
+    localparam int unsigned FP_W = wt_synp_pkg::FP_W,
+    localparam int unsigned ENTRIES = CFG.stash_entries,
+    localparam int unsigned STEP_W = $clog2(CFG.max_relocations + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic lookup_valid,
+    input wt_synp_pkg::wt_lookup_req_t lookup_req,
+    output logic hit_valid,
+    output wt_synp_pkg::wt_lookup_rsp_t hit_rsp,
+    input logic cmd_valid,
+    output logic cmd_ready,
+    input wt_synp_pkg::wt_cmd_t cmd,
+    output logic cpl_valid,
+    input logic cpl_ready,
+    output wt_synp_pkg::wt_cpl_t cpl,
+    output logic insert_valid,
+    output wt_synp_pkg::wt_insert_ev_t insert_ev,
+    output logic flush_done,
+    output wt_synp_pkg::wt_filter_status_t status,
+    output wt_synp_pkg::wt_filter_events_t events,
+    // bank ports
+    output logic [GROUPS-1:0] lookup_rd_valid,
+    output logic [GROUPS-1:0][BANK_SEL_W-1:0] lookup_rd_bank,
+    output logic [GROUPS-1:0] maint_rd_valid,
+    output logic [GROUPS-1:0][BANK_SEL_W-1:0] maint_rd_bank,
+    output logic maint_wr_valid,
+    output logic maint_wr_group,
+    output logic [BANK_SEL_W-1:0] maint_wr_bank,
+    output logic [GROUPS-1:0][BANKS-1:0] sweep_wr_valid,
+    // engines
+    output logic [GROUPS-1:0] cmd_rd_valid,
+    output logic [GROUPS-1:0][WORD_ID_W-1:0] cmd_rd_word,
+    output logic cmd_wr_valid,
+    output logic cmd_wr_group,
+    output logic [WORD_ID_W-1:0] cmd_wr_word,
+    output logic [GROUPS-1:0] chain_rd_valid,
+    output logic [GROUPS-1:0][WORD_ID_W-1:0] chain_rd_word,
+    output logic chain_wr_valid,
+    output logic chain_wr_group,
+    output logic [WORD_ID_W-1:0] chain_wr_word,
+    output logic chain_busy,
+    output logic chain_start,
+    output logic [STEP_W-1:0] chain_steps,
+    output logic sweep_active,
+    // scoreboard
+    output logic [OWNERS-1:0][GROUPS-1:0] sb_held,
+    output logic [OWNERS-1:0][GROUPS-1:0][WORD_ID_W-1:0] sb_held_word,
+    // stash
+    output logic [ENTRIES-1:0] stash_used,
+    output logic [ENTRIES-1:0] stash_reserved,
+    output logic stash_full,
+    output logic victim_valid,
+    // lookup compare stage
+    output logic lookup_cmp_valid,
+    output logic lookup_cmp_hit
+);
+
+  wt_cuckoo_filter #(
+      .CFG(CFG)
+  ) u_filter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lookup_valid(lookup_valid),
+      .lookup_req  (lookup_req),
+      .hit_valid   (hit_valid),
+      .hit_rsp     (hit_rsp),
+      .cmd_valid   (cmd_valid),
+      .cmd_ready   (cmd_ready),
+      .cmd         (cmd),
+      .cpl_valid   (cpl_valid),
+      .cpl_ready   (cpl_ready),
+      .cpl         (cpl),
+      .insert_valid(insert_valid),
+      .insert_ev   (insert_ev),
+      .flush_done  (flush_done),
+      .status      (status),
+      .events      (events)
+  );
+
+  // probes
+  assign lookup_rd_valid = u_filter.lookup_rd_valid;
+  assign lookup_rd_bank = u_filter.lookup_rd_bank;
+  assign maint_rd_valid = u_filter.maint_rd_valid;
+  assign maint_rd_bank = u_filter.maint_rd_bank;
+  assign maint_wr_valid = u_filter.maint_wr_valid;
+  assign maint_wr_group = u_filter.maint_wr_group;
+  assign maint_wr_bank = u_filter.maint_wr_bank;
+  assign sweep_wr_valid = u_filter.sweep_wr_valid;
+
+  assign cmd_rd_valid = u_filter.cmd_rd_valid;
+  assign cmd_wr_valid = u_filter.cmd_wr_valid;
+  assign cmd_wr_group = u_filter.cmd_wr_group;
+  assign cmd_wr_word = {u_filter.cmd_wr_bank, u_filter.cmd_wr_addr};
+  assign chain_rd_valid = u_filter.chain_rd_valid;
+  assign chain_wr_valid = u_filter.chain_wr_valid;
+  assign chain_wr_group = u_filter.chain_wr_group;
+  assign chain_wr_word = {u_filter.chain_wr_bank, u_filter.chain_wr_addr};
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_word
+    assign cmd_rd_word[g]   = {u_filter.cmd_rd_bank[g], u_filter.cmd_rd_addr[g]};
+    assign chain_rd_word[g] = {u_filter.chain_rd_bank[g], u_filter.chain_rd_addr[g]};
+  end
+
+  assign chain_busy = u_filter.chain_busy;
+  assign chain_start = u_filter.chain_start;
+  assign chain_steps = u_filter.u_chain.steps;
+  assign sweep_active = u_filter.sweep_active;
+  assign sb_held = u_filter.u_scoreboard.held;
+  assign sb_held_word = u_filter.u_scoreboard.held_word;
+  assign stash_used = u_filter.stash_used;
+  assign stash_reserved = u_filter.stash_reserved;
+  assign stash_full = u_filter.stash_full;
+  assign victim_valid = u_filter.victim_valid;
+  assign lookup_cmp_valid = u_filter.u_lookup.cmp_valid;
+  // a repeated lookup takes the answer of the one before it
+  assign lookup_cmp_hit = u_filter.u_lookup.cmp_repeat ? u_filter.u_lookup.tail_hit[0]
+      : u_filter.u_lookup.cmp_trusted
+      && (u_filter.u_lookup.slot_hit || u_filter.u_lookup.cmp_side_hit);
+
+endmodule

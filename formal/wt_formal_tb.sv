@@ -1,0 +1,251 @@
+// Random stimulus for the proof harnesses, so their concurrent assertions run in Verilator
+module wt_formal_tb;
+  import wt_synp_pkg::*;
+
+  localparam int unsigned CYCLES = 200000;
+  localparam int unsigned IW = WT_CFG_SMALL.index_w;
+  localparam int unsigned FLOWS = 4;
+  localparam int unsigned FLOW_SEL_W = $clog2(FLOWS);
+  localparam int unsigned SEED = 7;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // reset mid-run too, so every harness sees more than one start
+  always_comb rst_n = !((cycle < 3) || ((cycle >= CYCLES / 2) && (cycle < CYCLES / 2 + 3)));
+
+  // FIFO stimulus
+  logic fifo_in_valid;
+  logic [7:0] fifo_in_data;
+  logic fifo_out_ready;
+  logic fifo_track;
+
+  wt_fifo_formal u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fifo_in_valid),
+      .in_data  (fifo_in_data),
+      .out_ready(fifo_out_ready),
+      .track_now(fifo_track)
+  );
+
+  // host FIFO stimulus, contiguous frames of random length
+  logic host_valid;
+  logic host_sof;
+  wt_beat_t host_beat;
+  wt_host_meta_t host_meta;
+  logic host_ready;
+  logic host_track;
+  logic host_open;
+  logic [14:0] host_frame_limit;
+
+  assign host_open = host_valid && !host_beat.last && rst_n;
+
+  wt_host_fifo_formal u_host_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fwd_valid     (host_valid),
+      .fwd_sof       (host_sof),
+      .fwd_beat      (host_beat),
+      .fwd_meta      (host_meta),
+      .max_frame_len (host_frame_limit),
+      .host_rx_tready(host_ready),
+      .track_now     (host_track)
+  );
+
+  // filter stimulus, one free-running and one for the progress bound
+  logic [INDEX_W-1:0] tracked_index;
+  logic [FP_W-1:0] tracked_fp;
+  logic [FLOWS-1:0][INDEX_W-1:0] flow_index;
+  logic [FLOWS-1:0][FP_W-1:0] flow_fp;
+  logic [1:0] lookup_valid;
+  wt_lookup_req_t lookup_req[2];
+  logic [1:0] cmd_valid;
+  wt_cmd_t cmd[2];
+  logic [1:0] cpl_ready;
+  logic [1:0] cmd_ready;
+
+  wt_cuckoo_formal u_filter (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lookup_valid (lookup_valid[0]),
+      .lookup_req   (lookup_req[0]),
+      .cmd_valid    (cmd_valid[0]),
+      .cmd          (cmd[0]),
+      .cpl_ready    (cpl_ready[0]),
+      .tracked_index(tracked_index),
+      .tracked_fp   (tracked_fp),
+      .other_fp     (flow_fp[1])
+  );
+
+  wt_cuckoo_formal #(
+      .STASH_ENTRIES  (2),
+      .MAX_RELOCATIONS(2),
+      .DRAIN_LEVEL    (1),
+      .PROGRESS       (1'b1)
+  ) u_progress (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lookup_valid (lookup_valid[1]),
+      .lookup_req   (lookup_req[1]),
+      .cmd_valid    (cmd_valid[1]),
+      .cmd          (cmd[1]),
+      .cpl_ready    (cpl_ready[1]),
+      .tracked_index(tracked_index),
+      .tracked_fp   (tracked_fp),
+      .other_fp     (flow_fp[1])
+  );
+
+  assign cmd_ready[0] = u_filter.cmd_ready;
+  assign cmd_ready[1] = u_progress.cmd_ready;
+
+  // a command is replaced only after the edge that took it
+  logic [1:0] cmd_taken;
+
+  always @(posedge clk) cmd_taken <= cmd_valid & cmd_ready;
+
+  // Flows are drawn from a few buckets so that pairs fill up, chains run and the stash is used.
+  // The tracked flow is flow 0 and flow 1 shares its bucket pair with another fingerprint.
+  initial begin
+    process::self().srandom(SEED);
+    tracked_index = INDEX_W'($urandom_range(0, (1 << IW) - 1));
+    tracked_fp = FP_W'($urandom_range(1, (1 << FP_W) - 1));
+    for (int f = 0; f < FLOWS; f++) begin
+      flow_index[f] = (f < 2) ? tracked_index : INDEX_W'($urandom_range(0, (1 << IW) - 1));
+      flow_fp[f] = (f == 0) ? tracked_fp : FP_W'($urandom_range(1, (1 << FP_W) - 1));
+    end
+  end
+
+  function automatic wt_cmd_t random_cmd(input logic [INDEX_W-1:0] index_set[FLOWS],
+                                         input logic [FP_W-1:0] fp_set[FLOWS]);
+    wt_cmd_t value;
+    int unsigned pick;
+    logic [FLOW_SEL_W-1:0] flow;
+    value = '0;
+    pick  = $urandom_range(0, 99);
+    flow  = FLOW_SEL_W'($urandom_range(0, FLOWS - 1));
+    if ($urandom_range(0, 3) == 0) flow = '0;
+    value.tag = TAG_W'($urandom);
+    value.internal = ($urandom_range(0, 9) == 0);
+    value.index = index_set[flow];
+    value.fp = fp_set[flow];
+    if ((flow >= FLOW_SEL_W'(2)) && $urandom_range(0, 1) == 0) begin
+      value.index = INDEX_W'($urandom);
+      value.fp = FP_W'($urandom_range(1, (1 << FP_W) - 1));
+    end
+    if (pick < 55) value.opcode = OP_INSERT;
+    else if (pick < 90) value.opcode = OP_DELETE;
+    else if (pick < 92) value.opcode = OP_FLUSH;
+    else if (pick < 95) value.opcode = OP_NOP;
+    else begin
+      value.opcode = wt_opcode_e'($urandom_range(0, 15));
+      value.bad = ($urandom_range(0, 1) == 0);
+      if ($urandom_range(0, 1) == 0) value.fp = '0;
+    end
+    return value;
+  endfunction
+
+  function automatic wt_lookup_req_t random_lookup(input logic [INDEX_W-1:0] index_set[FLOWS],
+                                                   input logic [FP_W-1:0] fp_set[FLOWS]);
+    wt_lookup_req_t value;
+    logic [FLOW_SEL_W-1:0] flow;
+    flow = ($urandom_range(0, 1) == 0) ? '0 : FLOW_SEL_W'($urandom_range(0, FLOWS - 1));
+    value.index = index_set[flow];
+    value.fp = fp_set[flow];
+    // either member of the pair names the flow
+    if ($urandom_range(0, 1) == 0)
+      value.index = wt_alt_index(value.index & INDEX_W'((1 << IW) - 1), value.fp, IW);
+    return value;
+  endfunction
+
+  logic [INDEX_W-1:0] index_set[FLOWS];
+  logic [FP_W-1:0] fp_set[FLOWS];
+
+  always_comb begin
+    for (int f = 0; f < FLOWS; f++) begin
+      index_set[f] = flow_index[f];
+      fp_set[f] = flow_fp[f];
+    end
+  end
+
+  // drive on the falling edge, holding a command until it is taken
+  always @(negedge clk) begin
+    fifo_in_valid  <= ($urandom_range(0, 2) != 0);
+    fifo_in_data   <= 8'($urandom);
+    fifo_out_ready <= ($urandom_range(0, 2) != 0);
+    fifo_track     <= ($urandom_range(0, 7) == 0);
+    host_valid     <= host_open || ($urandom_range(0, 2) == 0);
+    host_sof       <= !host_open;
+    host_beat.data <= {16{$urandom}};
+    host_beat.keep <= '1;
+    host_beat.last <= ($urandom_range(0, 2) == 0);
+    host_beat.user <= 1'b0;
+    host_meta      <= wt_host_meta_t'({5{$urandom}});
+    host_ready     <= (cycle < CYCLES / 4) || ($urandom_range(0, 3) != 0);
+    host_track     <= ($urandom_range(0, 3) == 0);
+    for (int h = 0; h < 2; h++) begin
+      if (!cmd_valid[h] || cmd_taken[h] || !rst_n) begin
+        cmd_valid[h] <= ($urandom_range(0, 3) == 0);
+        cmd[h] <= random_cmd(index_set, fp_set);
+      end
+      lookup_req[h] <= random_lookup(index_set, fp_set);
+    end
+    lookup_valid[0] <= ($urandom_range(0, 3) != 0);
+    cpl_ready[0] <= ($urandom_range(0, 3) != 0);
+    lookup_valid[1] <= !lookup_valid[1] && ($urandom_range(0, 3) != 0);
+    cpl_ready[1] <= 1'b1;
+  end
+
+  // activity, so that a run that checks nothing fails
+  int unsigned host_tracked;
+  int unsigned hit_checks;
+  int unsigned miss_checks;
+  int unsigned chains;
+  int unsigned completions;
+  int unsigned tracked_outs;
+
+  initial begin
+    cycle = 0;
+    hit_checks = 0;
+    host_tracked = 0;
+    host_valid = 1'b0;
+    host_beat = '0;
+    host_frame_limit = 15'(4 * KEEP_W);
+    miss_checks = 0;
+    chains = 0;
+    completions = 0;
+    tracked_outs = 0;
+    cmd_valid = '0;
+    lookup_valid = '0;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (u_filter.check_hit) hit_checks <= hit_checks + 1;
+      if (u_filter.check_miss) miss_checks <= miss_checks + 1;
+      if (u_filter.chain_start) chains <= chains + 1;
+      if (u_filter.complete) completions <= completions + 1;
+      if (u_fifo.tracked_out) tracked_outs <= tracked_outs + 1;
+      if (u_host_fifo.tracked_out) host_tracked <= host_tracked + 1;
+    end
+    if (cycle == CYCLES) begin
+      $display("wt_formal_tb: %0d cycles, %0d completions, %0d chains, %0d hit and %0d miss checks",
+               cycle, completions, chains, hit_checks, miss_checks);
+      $display("wt_formal_tb: %0d tracked FIFO elements, %0d tracked host beats", tracked_outs,
+               host_tracked);
+      if (hit_checks == 0 || miss_checks == 0 || chains == 0 || completions == 0 || tracked_outs == 0
+          || host_tracked == 0) begin
+        $fatal(1, "wt_formal_tb: a property was never exercised");
+      end
+      $finish;
+    end
+  end
+
+endmodule
