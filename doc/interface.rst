@@ -648,7 +648,9 @@ the background, parking the last victim in a 16-entry stash if it finds no
 free slot. One chain runs at a time. An insert that finds both buckets full
 while a chain runs waits for it, and no later command executes until the
 waiting insert has written its fingerprint or failed. When a chain ends with
-an insert waiting, the insert runs before any stash drain. A stash entry is
+an insert waiting, the insert runs before any stash drain. A chain ends early and parks its victim in its reserved stash entry when
+an insert waits for it: a drain at its next full bucket, and an insert's
+chain after 8 moves while the stash holds fewer than 8 entries. A stash entry is
 drained by a new chain when no command waits. Once the stash holds 8
 entries, one drain chain may also go ahead of a waiting delete, flush or
 nop, but never two in a row and never ahead of a waiting insert, so every

@@ -20,6 +20,8 @@ module wt_cuckoo_banks #(
     input  logic [BANK_SEL_W-1:0]                              maint_wr_bank,
     input  logic [   WORD_AW-1:0]                              maint_wr_addr,
     input  logic [    WORD_W-1:0]                              maint_wr_data,
+    input  logic [    GROUPS-1:0][     BANKS-1:0]              peek_rd_valid,
+    input  logic [    GROUPS-1:0][     BANKS-1:0][WORD_AW-1:0] peek_rd_addr,
     input  logic [    GROUPS-1:0][     BANKS-1:0]              sweep_wr_valid,
     input  logic [    GROUPS-1:0][     BANKS-1:0][WORD_AW-1:0] sweep_wr_addr,
     output logic [    GROUPS-1:0][     BANKS-1:0][ WORD_W-1:0] rd_data
@@ -53,14 +55,15 @@ module wt_cuckoo_banks #(
       assign maint_write[g][b] = maint_wr_valid && (maint_wr_group == GROUP_ID)
           && (maint_wr_bank == BANK_ID);
 
-      assign bank_en = lookup_hold[g][b] || maint_read[g][b] || maint_write[g][b]
-          || sweep_wr_valid[g][b];
-      assign bank_we = !lookup_hold[g][b] && !maint_read[g][b]
+      assign bank_en = lookup_hold[g][b] || maint_read[g][b] || peek_rd_valid[g][b]
+          || maint_write[g][b] || sweep_wr_valid[g][b];
+      assign bank_we = !lookup_hold[g][b] && !maint_read[g][b] && !peek_rd_valid[g][b]
           && (maint_write[g][b] || sweep_wr_valid[g][b]);
 
       always_comb begin
         if (lookup_hold[g][b]) bank_addr = lookup_rd_addr[g];
         else if (maint_read[g][b]) bank_addr = maint_rd_addr[g];
+        else if (peek_rd_valid[g][b]) bank_addr = peek_rd_addr[g][b];
         else if (maint_write[g][b]) bank_addr = maint_wr_addr;
         else bank_addr = sweep_wr_addr[g][b];
       end
@@ -80,7 +83,13 @@ module wt_cuckoo_banks #(
       // one access a bank a cycle
       a_one_access :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-          {lookup_hold[g][b], maint_read[g][b], maint_write[g][b], sweep_wr_valid[g][b]}
+          {
+            lookup_hold[g][b],
+            maint_read[g][b],
+            peek_rd_valid[g][b],
+            maint_write[g][b],
+            sweep_wr_valid[g][b]
+          }
       ));
       a_no_write_under_lookup :
       assert property (@(posedge clk) disable iff (!rst_n)

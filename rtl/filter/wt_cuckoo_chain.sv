@@ -1,6 +1,7 @@
 // Relocation chain and stash drain engine of the cuckoo filter.
 // A step reads the bucket the victim goes to next and either places it in a free slot, parks it in
-// the reserved stash entry, or swaps it for another fingerprint. On a swap we write the word and
+// the reserved stash entry, or swaps it for another fingerprint. Before a swap we peek at the other
+// buckets of the four residents and evict one whose other bucket has room, then write the word and
 // issue the read for the new victim on the same edge. A drain places a stash entry like an insert.
 module wt_cuckoo_chain #(
     parameter wt_synp_pkg::wt_synp_cfg_t CFG = wt_synp_pkg::WT_CFG_FULL,
@@ -18,54 +19,64 @@ module wt_cuckoo_chain #(
     localparam int unsigned SEL_W = $clog2(ENTRIES),
     localparam int unsigned COUNT_W = $clog2(ENTRIES + 1)
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  kill,
-    input  logic                                  lock,
-    input  logic                                  waiting,
-    input  logic                                  insert_pending,
-    input  logic                                  command_done,
-    input  logic                                  start,
-    input  logic [   INDEX_W-1:0]                 start_target,
-    input  logic                                  start_placed_group,
-    input  logic [   INDEX_W-1:0]                 start_placed_index,
-    input  logic [SLOT_SEL_W-1:0]                 start_placed_slot,
-    input  logic                                  victim_removed,
-    input  logic                                  entry_removed,
-    input  logic [     SEL_W-1:0]                 entry_removed_sel,
-    input  logic [   ENTRIES-1:0]                 stash_used,
-    input  logic [   ENTRIES-1:0][   INDEX_W-1:0] stash_index,
-    input  logic [   ENTRIES-1:0][      FP_W-1:0] stash_fp,
-    input  logic [   COUNT_W-1:0]                 stash_count,
-    input  logic [      FP_W-1:0]                 victim_fp,
-    input  logic [    GROUPS-1:0][     BANKS-1:0] lookup_busy,
-    output logic [    GROUPS-1:0]                 rd_valid,
-    output logic [    GROUPS-1:0][BANK_SEL_W-1:0] rd_bank,
-    output logic [    GROUPS-1:0][   WORD_AW-1:0] rd_addr,
-    input  logic [    GROUPS-1:0][    WORD_W-1:0] rd_word,
-    output logic                                  wr_valid,
-    output logic                                  wr_group,
-    output logic [BANK_SEL_W-1:0]                 wr_bank,
-    output logic [   WORD_AW-1:0]                 wr_addr,
-    output logic [    WORD_W-1:0]                 wr_data,
-    output logic [    GROUPS-1:0]                 acquire,
-    output logic [    GROUPS-1:0]                 release_word,
-    output logic [    GROUPS-1:0][ WORD_ID_W-1:0] request_word,
-    input  logic [    GROUPS-1:0]                 blocked,
-    output logic                                  victim_load,
-    output logic [   INDEX_W-1:0]                 victim_load_index,
-    output logic [      FP_W-1:0]                 victim_load_fp,
-    output logic                                  place,
-    output logic                                  park,
-    output logic                                  drain_place,
-    output logic                                  drain_start,
-    output logic [     SEL_W-1:0]                 drain_sel,
-    output logic                                  busy
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               kill,
+    input  logic                                               lock,
+    input  logic                                               waiting,
+    input  logic                                               insert_pending,
+    input  logic                                               insert_waiting,
+    input  logic                                               command_done,
+    input  logic                                               start,
+    input  logic [   INDEX_W-1:0]                              start_target,
+    input  logic                                               start_placed_group,
+    input  logic [   INDEX_W-1:0]                              start_placed_index,
+    input  logic [SLOT_SEL_W-1:0]                              start_placed_slot,
+    input  logic                                               victim_removed,
+    input  logic                                               entry_removed,
+    input  logic [     SEL_W-1:0]                              entry_removed_sel,
+    input  logic [   ENTRIES-1:0]                              stash_used,
+    input  logic [   ENTRIES-1:0][   INDEX_W-1:0]              stash_index,
+    input  logic [   ENTRIES-1:0][      FP_W-1:0]              stash_fp,
+    input  logic [   COUNT_W-1:0]                              stash_count,
+    input  logic [      FP_W-1:0]                              victim_fp,
+    input  logic [    GROUPS-1:0][     BANKS-1:0]              lookup_busy,
+    input  logic [    GROUPS-1:0]                              other_rd_valid,
+    input  logic [    GROUPS-1:0][BANK_SEL_W-1:0]              other_rd_bank,
+    input  logic                                               other_wr_valid,
+    input  logic                                               other_wr_group,
+    input  logic [BANK_SEL_W-1:0]                              other_wr_bank,
+    output logic [    GROUPS-1:0][     BANKS-1:0]              peek_valid,
+    output logic [    GROUPS-1:0][     BANKS-1:0][WORD_AW-1:0] peek_addr,
+    input  logic [    GROUPS-1:0][     BANKS-1:0][ WORD_W-1:0] bank_data,
+    output logic [    GROUPS-1:0]                              rd_valid,
+    output logic [    GROUPS-1:0][BANK_SEL_W-1:0]              rd_bank,
+    output logic [    GROUPS-1:0][   WORD_AW-1:0]              rd_addr,
+    input  logic [    GROUPS-1:0][    WORD_W-1:0]              rd_word,
+    output logic                                               wr_valid,
+    output logic                                               wr_group,
+    output logic [BANK_SEL_W-1:0]                              wr_bank,
+    output logic [   WORD_AW-1:0]                              wr_addr,
+    output logic [    WORD_W-1:0]                              wr_data,
+    output logic [    GROUPS-1:0]                              acquire,
+    output logic [    GROUPS-1:0]                              release_word,
+    output logic [    GROUPS-1:0][ WORD_ID_W-1:0]              request_word,
+    input  logic [    GROUPS-1:0]                              blocked,
+    output logic                                               victim_load,
+    output logic [   INDEX_W-1:0]                              victim_load_index,
+    output logic [      FP_W-1:0]                              victim_load_fp,
+    output logic                                               place,
+    output logic                                               park,
+    output logic                                               drain_place,
+    output logic                                               drain_start,
+    output logic [     SEL_W-1:0]                              drain_sel,
+    output logic                                               busy
 );
 
   localparam int unsigned IW = CFG.index_w;
   localparam int unsigned BUCKET_W = wt_synp_pkg::BUCKET_W;
   localparam int unsigned STEP_W = $clog2(CFG.max_relocations + 1);
+  localparam int unsigned YIELD_STEPS = (CFG.max_relocations < 8) ? 1 : CFG.max_relocations / 4;
   localparam logic [15:0] LFSR_TAPS = 16'hB400;
   localparam logic [15:0] LFSR_SEED = 16'h5EED;
 
@@ -74,6 +85,7 @@ module wt_cuckoo_chain #(
     CH_PAIR,
     CH_ISSUE,
     CH_DATA,
+    CH_PEEK,
     CH_DECIDE,
     CH_WRITE
   } chain_state_e;
@@ -81,11 +93,13 @@ module wt_cuckoo_chain #(
   typedef enum logic [1:0] {
     DO_PLACE,
     DO_PARK,
-    DO_SWAP
+    DO_SWAP,
+    DO_QUIT
   } action_e;
 
   chain_state_e state;
   logic draining;
+  logic drained;
   logic [FP_W-1:0] drain_fp;
   logic [INDEX_W-1:0] drain_index;
   logic [GROUPS-1:0][INDEX_W-1:0] pair;
@@ -94,6 +108,9 @@ module wt_cuckoo_chain #(
   logic [GROUPS-1:0][INDEX_W-1:0] placed_index;
   logic [GROUPS-1:0][SLOT_SEL_W-1:0] placed_slot;
   logic [GROUPS-1:0][WORD_W-1:0] word;
+  logic source_group;
+  logic [SLOTS-1:0][INDEX_W-1:0] slot_alt;
+  logic [SLOTS-1:0] peeked;
   logic [15:0] lfsr;
   logic [SEL_W-1:0] drain_pointer;
 
@@ -121,7 +138,6 @@ module wt_cuckoo_chain #(
   logic [FP_W-1:0] moving_fp;
   logic swap_group;
   logic [SLOT_SEL_W-1:0] swap_slot;
-  logic [SLOTS-1:0][INDEX_W-1:0] slot_alt;
   action_e next_action;
   logic next_group;
   logic [SLOT_SEL_W-1:0] next_slot;
@@ -136,6 +152,17 @@ module wt_cuckoo_chain #(
 
   logic commit;
   logic writes_bank;
+  logic yield_chain;
+
+  // peeks at the other buckets of the residents
+  logic data_group;
+  logic [BUCKET_W-1:0] data_bucket;
+  logic [SLOTS-1:0][INDEX_W-1:0] data_alt;
+  logic [SLOTS-1:0] peek_issue;
+  logic [GROUPS-1:0][BANKS-1:0][1:0] bank_room;
+  logic [SLOTS-1:0] room;
+  logic [SLOTS-1:0] candidate;
+  logic [SLOT_SEL_W-1:0] room_slot;
 
   assign busy = (state != CH_IDLE);
   assign abort = kill || victim_removed
@@ -205,7 +232,55 @@ module wt_cuckoo_chain #(
 
   // slot view
   assign moving_fp = draining ? drain_fp : victim_fp;
-  assign swap_group = draining ? lfsr[2] : target_group;
+  assign swap_group = source_group;
+
+  // other buckets of the four residents, hashed as the word arrives
+  assign data_group = draining ? lfsr[2] : target_group;
+  assign data_bucket = pair[data_group][3] ? rd_word[data_group][WORD_W-1:BUCKET_W]
+      : rd_word[data_group][BUCKET_W-1:0];
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_data_alt
+    assign data_alt[s] = wt_synp_pkg::wt_alt_index(pair[data_group], data_bucket[s*FP_W+:FP_W], IW);
+  end
+
+  // Peeks take only banks that nobody else uses this cycle and hold no scoreboard entry. Their
+  // data steers the victim choice and nothing else, so a stale peek costs a step and never a slot.
+  always_comb begin
+    peek_valid = '0;
+    peek_addr  = '0;
+    peek_issue = '0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      logic [BANK_SEL_W-1:0] bank;
+      logic free;
+      bank = slot_alt[s][BANK_SEL_W-1:0];
+      free = !lookup_busy[!source_group][bank]
+          && !(other_rd_valid[!source_group] && (other_rd_bank[!source_group] == bank))
+          && !(other_wr_valid && (other_wr_group == !source_group) && (other_wr_bank == bank))
+          && !peek_valid[!source_group][bank];
+      if ((state == CH_PEEK) && !kill && free) begin
+        peek_issue[s] = 1'b1;
+        peek_valid[!source_group][bank] = 1'b1;
+        peek_addr[!source_group][bank] = WORD_AW'(slot_alt[s] >> 4);
+      end
+    end
+  end
+
+  // free slot flags of every bank word, then one flag per resident
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        for (int unsigned h = 0; h < 2; h++) begin
+          bank_room[g][b][h] = 1'b0;
+          for (int unsigned t = 0; t < SLOTS; t++) begin
+            if (bank_data[g][b][h*BUCKET_W+t*FP_W+:FP_W] == '0) bank_room[g][b][h] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      room[s] = peeked[s] && bank_room[!source_group][slot_alt[s][BANK_SEL_W-1:0]][slot_alt[s][3]];
+    end
+  end
 
   always_comb begin
     for (int unsigned g = 0; g < GROUPS; g++) begin
@@ -225,16 +300,30 @@ module wt_cuckoo_chain #(
 
   // never swap out the fingerprint this chain placed last in the same bucket
   always_comb begin
-    swap_slot = lfsr[SLOT_SEL_W-1:0];
-    if (placed_valid[swap_group] && (placed_index[swap_group] == pair[swap_group])
-        && (placed_slot[swap_group] == swap_slot)) begin
-      swap_slot = swap_slot + SLOT_SEL_W'(1'b1);
+    logic [SLOT_SEL_W-1:0] random_slot;
+    logic protect;
+    random_slot = lfsr[SLOT_SEL_W-1:0];
+    protect = placed_valid[swap_group] && (placed_index[swap_group] == pair[swap_group]);
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      candidate[s] = room[s] && !(protect && (placed_slot[swap_group] == SLOT_SEL_W'(s)));
     end
+    room_slot = '0;
+    for (int unsigned s = SLOTS; s > 0; s--) begin
+      if (candidate[s-1]) room_slot = SLOT_SEL_W'(s - 1);
+    end
+    if (candidate[random_slot]) swap_slot = random_slot;
+    else if (candidate != '0) swap_slot = room_slot;
+    else if (protect && (placed_slot[swap_group] == random_slot))
+      swap_slot = random_slot + SLOT_SEL_W'(1'b1);
+    else swap_slot = random_slot;
   end
 
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_alt
-    assign slot_alt[s] = wt_synp_pkg::wt_alt_index(pair[swap_group], slot[swap_group][s], IW);
-  end
+  // A waiting insert ends a drain at its next full bucket, and an insert chain too once it has made
+  // a quarter of its moves, so no insert waits out a whole chain. The victim parks and a later drain
+  // carries on. An insert chain ignores this with the stash at the drain level, because in a
+  // back-to-back burst no drain runs and parked victims would only fill the stash.
+  assign yield_chain = insert_waiting && (drained
+      || ((stash_count < COUNT_W'(CFG.stash_drain_level)) && (steps >= STEP_W'(YIELD_STEPS))));
 
   always_comb begin
     next_action = DO_SWAP;
@@ -246,11 +335,13 @@ module wt_cuckoo_chain #(
         next_group = (empty_count[1] > empty_count[0])
             || ((empty_count[1] == empty_count[0]) && drain_index[IW-1]);
         next_slot = empty_slot[next_group];
+      end else if (insert_waiting) begin
+        next_action = DO_QUIT;
       end
     end else if (empty_count[target_group] != '0) begin
       next_action = DO_PLACE;
       next_slot   = empty_slot[target_group];
-    end else if (steps == STEP_W'(CFG.max_relocations)) begin
+    end else if ((steps == STEP_W'(CFG.max_relocations)) || yield_chain) begin
       next_action = DO_PARK;
     end
   end
@@ -274,7 +365,12 @@ module wt_cuckoo_chain #(
       action_next_target <= slot_alt[next_slot];
       action_word <= next_word;
     end
-    if (state == CH_DATA) word <= rd_word;
+    if (state == CH_DATA) begin
+      word <= rd_word;
+      source_group <= data_group;
+      slot_alt <= data_alt;
+    end
+    if (state == CH_PEEK) peeked <= peek_issue;
   end
 
   // stash and victim updates on the write edge
@@ -291,6 +387,7 @@ module wt_cuckoo_chain #(
       state <= CH_IDLE;
       action <= DO_PLACE;
       draining <= 1'b0;
+      drained <= 1'b0;
       drain_sel <= '0;
       drain_pointer <= '0;
       drain_index <= '0;
@@ -308,6 +405,7 @@ module wt_cuckoo_chain #(
           if (start) begin
             state <= CH_ISSUE;
             draining <= 1'b0;
+            drained <= 1'b0;
             steps <= STEP_W'(1'b1);
             target_group <= start_target[IW-1];
             pair[start_target[IW-1]] <= start_target;
@@ -319,6 +417,7 @@ module wt_cuckoo_chain #(
           end else if (drain_go) begin
             state <= CH_PAIR;
             draining <= 1'b1;
+            drained <= 1'b1;
             drain_sel <= drain_pick;
             drain_pointer <= drain_pick + SEL_W'(1'b1);
             drain_index <= stash_index[drain_pick];
@@ -340,7 +439,8 @@ module wt_cuckoo_chain #(
           if (abort) state <= CH_IDLE;
           else if (issue_go) state <= CH_DATA;
         end
-        CH_DATA:   state <= abort ? CH_IDLE : CH_DECIDE;
+        CH_DATA:   state <= abort ? CH_IDLE : CH_PEEK;
+        CH_PEEK:   state <= abort ? CH_IDLE : CH_DECIDE;
         CH_DECIDE: state <= abort ? CH_IDLE : CH_WRITE;
         CH_WRITE: begin
           if (abort) begin
@@ -384,6 +484,14 @@ module wt_cuckoo_chain #(
   assert property (@(posedge clk) disable iff (!rst_n) drain_go |-> !insert_pending);
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> (state == CH_IDLE));
+  a_quit_only_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == CH_WRITE) && (action == DO_QUIT) |-> draining);
+  a_drain_yields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == CH_DECIDE) && insert_waiting && drained |=> (action != DO_SWAP));
+  a_peek_in_peek_state :
+  assert property (@(posedge clk) disable iff (!rst_n) (peek_valid != '0) |-> (state == CH_PEEK));
   a_write_other_group :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid != '0 && wr_valid && !draining |-> !rd_valid[wr_group]);

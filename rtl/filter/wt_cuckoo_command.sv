@@ -39,6 +39,7 @@ module wt_cuckoo_command #(
     output logic                                         lock,
     output logic                                         waiting,
     output logic                                         insert_pending,
+    output logic                                         insert_waiting,
     output logic                                         command_done,
     output logic                                         kill,
     output logic                                         sweep_start,
@@ -209,6 +210,7 @@ module wt_cuckoo_command #(
   assign cmd_ready = (state == CMD_IDLE) && cpl_room;
   assign insert_pending = (cmd_valid && (cmd.opcode == wt_synp_pkg::OP_INSERT))
       || (!flush_busy && (state != CMD_IDLE) && is_insert);
+  assign insert_waiting = (state == CMD_WAIT);
   assign command_done = cpl_push;
 
   // stash and chain updates

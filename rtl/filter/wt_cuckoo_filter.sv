@@ -66,6 +66,8 @@ module wt_cuckoo_filter #(
   logic [BANK_SEL_W-1:0] maint_wr_bank;
   logic [WORD_AW-1:0] maint_wr_addr;
   logic [WORD_W-1:0] maint_wr_data;
+  logic [GROUPS-1:0][BANKS-1:0] peek_rd_valid;
+  logic [GROUPS-1:0][BANKS-1:0][WORD_AW-1:0] peek_rd_addr;
   logic [GROUPS-1:0][BANKS-1:0] sweep_wr_valid;
   logic [GROUPS-1:0][BANKS-1:0][WORD_AW-1:0] sweep_wr_addr;
 
@@ -89,6 +91,7 @@ module wt_cuckoo_filter #(
   logic lock;
   logic waiting;
   logic insert_pending;
+  logic insert_waiting;
   logic command_done;
   logic kill;
   logic sweep_start;
@@ -221,6 +224,8 @@ module wt_cuckoo_filter #(
       .maint_wr_bank  (maint_wr_bank),
       .maint_wr_addr  (maint_wr_addr),
       .maint_wr_data  (maint_wr_data),
+      .peek_rd_valid  (peek_rd_valid),
+      .peek_rd_addr   (peek_rd_addr),
       .sweep_wr_valid (sweep_wr_valid),
       .sweep_wr_addr  (sweep_wr_addr),
       .rd_data        (bank_rd_data)
@@ -249,6 +254,7 @@ module wt_cuckoo_filter #(
       .lock              (lock),
       .waiting           (waiting),
       .insert_pending    (insert_pending),
+      .insert_waiting    (insert_waiting),
       .command_done      (command_done),
       .kill              (kill),
       .sweep_start       (sweep_start),
@@ -303,6 +309,7 @@ module wt_cuckoo_filter #(
       .lock              (lock),
       .waiting           (waiting),
       .insert_pending    (insert_pending),
+      .insert_waiting    (insert_waiting),
       .command_done      (command_done),
       .start             (chain_start),
       .start_target      (chain_target),
@@ -318,6 +325,14 @@ module wt_cuckoo_filter #(
       .stash_count       (stash_count),
       .victim_fp         (victim_fp),
       .lookup_busy       (lookup_busy),
+      .other_rd_valid    (cmd_rd_valid),
+      .other_rd_bank     (cmd_rd_bank),
+      .other_wr_valid    (cmd_wr_valid),
+      .other_wr_group    (cmd_wr_group),
+      .other_wr_bank     (cmd_wr_bank),
+      .peek_valid        (peek_rd_valid),
+      .peek_addr         (peek_rd_addr),
+      .bank_data         (bank_rd_data),
       .rd_valid          (chain_rd_valid),
       .rd_bank           (chain_rd_bank),
       .rd_addr           (chain_rd_addr),
