@@ -1,5 +1,4 @@
 # Top-level testbench: one binary, tests chosen by plusarg
-# RTL lint is make lint; the testbench build leaves lint and style warnings out
 
 TOP_TB_SRC := dv/common/wt_tb_pkg.sv dv/top/wt_synp_tb.sv dv/common/wt_tb_dpi.c
 TOP_TB_DEPS := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_F)) $(wildcard dv/common/*) \
@@ -8,9 +7,9 @@ TOP_TB_DEPS := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_F)) $(wildcard d
 .PHONY: build-top
 build-top: $(BUILD)/obj_top/wt_synp_tb
 
-$(BUILD)/obj_top/wt_synp_tb: $(TOP_TB_DEPS) rtl/lint/waivers.vlt
-	$(VERILATOR) --binary --timing -Wno-lint -Wno-style --assert -j $(JOBS) --output-split 20000 \
+$(BUILD)/obj_top/wt_synp_tb: $(TOP_TB_DEPS) rtl/lint/waivers.vlt dv/top/wt_synp_tb.vlt
+	$(VERILATOR) --binary --timing -Wall --assert -j $(JOBS) --output-split 20000 \
 		--top-module wt_synp_tb -Mdir $(BUILD)/obj_top -Idv/common -Idv/top \
 		-CFLAGS "-I$(CURDIR)/sw -O1" -LDFLAGS -lcrypto -o wt_synp_tb \
-		rtl/lint/waivers.vlt dv/lint/tb.vlt -f $(RTL_F) $(TOP_TB_SRC) \
+		rtl/lint/waivers.vlt dv/top/wt_synp_tb.vlt -f $(RTL_F) $(TOP_TB_SRC) \
 		|| { echo "BUILD FAILED"; exit 1; }
