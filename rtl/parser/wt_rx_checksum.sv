@@ -81,7 +81,7 @@ module wt_rx_checksum #(
   // byte mask and group sums
   logic [FRAME_POS_W-1:0] beat_end;
   logic [BEAT_LEN_W-1:0] end_rel;
-  logic [FRAME_POS_W-1:0] start_rel;
+  logic [BEAT_LEN_W-1:0] start_rel;
   beat_bytes_t delayed_bytes;
   logic [BEAT_BYTES-1:0] byte_mask;
   logic [GROUPS-1:0][GROUP_SUM_W-1:0] group_sum;
@@ -90,7 +90,9 @@ module wt_rx_checksum #(
   assign beat_end = delayed_sof ? csum_range.stop : remaining;
   assign end_rel = (beat_end >= FRAME_POS_W'(BEAT_BYTES)) ? BEAT_LEN_W'(BEAT_BYTES) :
       BEAT_LEN_W'(beat_end);
-  assign start_rel = delayed_sof ? csum_range.start : '0;
+  // The range starts at the pseudo-header addresses, always in the first beat,
+  // so the start compares need only the beat offset width.
+  assign start_rel = delayed_sof ? BEAT_LEN_W'(csum_range.start) : '0;
   assign delayed_bytes = delayed_beat.data;
   assign frame_short = delayed_beat.last && (beat_end > FRAME_POS_W'(keep_length(
       delayed_beat.keep
@@ -98,7 +100,7 @@ module wt_rx_checksum #(
 
   always_comb begin
     for (int i = 0; i < BEAT_BYTES; i++) begin
-      byte_mask[i] = delayed_beat.keep[i] && (FRAME_POS_W'(i) >= start_rel) &&
+      byte_mask[i] = delayed_beat.keep[i] && (BEAT_LEN_W'(i) >= start_rel) &&
           (BEAT_LEN_W'(i) < end_rel);
     end
   end
@@ -276,6 +278,10 @@ module wt_rx_checksum #(
 `ifndef SYNTHESIS
   a_layout_with_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n) delayed_sof |-> layout_valid);
+
+  a_start_in_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delayed_sof |-> csum_range.start < FRAME_POS_W'(BEAT_BYTES));
 
   a_info_before_status :
   assert property (@(posedge clk) disable iff (!rst_n) delayed_sof |-> ##2 info_valid);

@@ -2,8 +2,8 @@
 // The realign step has already removed the VLAN tags, so here we classify the
 // IP header, take the TCP header from behind it and pull out the flow fields,
 // exceptions and header checks. IPv4 exceptions read their ports and flags at
-// the true TCP offset, which the IHL gives. The option bytes go on to the
-// option parser.
+// the true TCP offset, which the IHL gives. The header record and the option
+// bytes leave in the layout cycle, and only the checksum inputs are registered.
 module wt_rx_header #(
     parameter type hdr_t = wt_synp_pkg::wt_hdr_t,
     parameter type layout_t = wt_rx_parser_pkg::wt_layout_t
@@ -12,9 +12,11 @@ module wt_rx_header #(
     input  logic                                                           rst_n,
     input  logic                                                           layout_valid,
     input  layout_t                                                        layout,
-    output logic                                                           hdr_valid,
     output hdr_t                                                           hdr,
+    output logic                                                           info_valid,
     output logic                                                           frame_ip4,
+    output logic                                                           frame_tcp,
+    output logic                         [                           15:0] l4_length,
     output wt_rx_parser_pkg::opt_bytes_t                                   opt_bytes,
     output logic                         [wt_rx_parser_pkg::OPT_POS_W-1:0] opt_len
 );
@@ -49,7 +51,6 @@ module wt_rx_header #(
   logic [L4_OFFSET_W-1:0] l4_offset;
   logic header_past_frame;
   logic header_past_ip;
-  hdr_t hdr_next;
 
   function automatic logic [15:0] l3_word(input l3_bytes_t bytes, input int unsigned position);
     return {bytes[position], bytes[position+1]};
@@ -125,63 +126,66 @@ module wt_rx_header #(
   assign header_past_ip = l4_length_ext[16] || (l4_length_ext[15:0] < 16'(tcp_hdr_len));
 
   always_comb begin
-    hdr_next = '0;
-    hdr_next.is_ip = ip4 || ip6;
-    hdr_next.ip6 = ip6;
-    hdr_next.is_tcp = is_tcp;
-    hdr_next.ports_valid = tcp6 || (tcp4 && (fragment_offset == '0));
-    hdr_next.vlan_count = layout.vlan_count;
-    hdr_next.l3_offset = layout.l3_offset;
-    hdr_next.l4_offset = l4_offset;
-    hdr_next.src_addr = ip6 ? l3_address(l3, IP6_ADDR_POS, 1'b1) :
-        l3_address(l3, IP4_ADDR_POS, 1'b0);
-    hdr_next.dst_addr = ip6 ? l3_address(l3, IP6_ADDR_POS + 16, 1'b1) :
+    hdr = '0;
+    hdr.is_ip = ip4 || ip6;
+    hdr.ip6 = ip6;
+    hdr.is_tcp = is_tcp;
+    hdr.ports_valid = tcp6 || (tcp4 && (fragment_offset == '0));
+    hdr.vlan_count = layout.vlan_count;
+    hdr.l3_offset = layout.l3_offset;
+    hdr.l4_offset = l4_offset;
+    hdr.src_addr = ip6 ? l3_address(l3, IP6_ADDR_POS, 1'b1) : l3_address(l3, IP4_ADDR_POS, 1'b0);
+    hdr.dst_addr = ip6 ? l3_address(l3, IP6_ADDR_POS + 16, 1'b1) :
         l3_address(l3, IP4_ADDR_POS + 4, 1'b0);
-    hdr_next.src_port = ip6 ? {tcp[0], tcp[1]} : {true_offset_bytes[0], true_offset_bytes[1]};
-    hdr_next.dst_port = ip6 ? {tcp[2], tcp[3]} : {true_offset_bytes[2], true_offset_bytes[3]};
-    hdr_next.seq = {tcp[4], tcp[5], tcp[6], tcp[7]};
-    hdr_next.ack = {tcp[8], tcp[9], tcp[10], tcp[11]};
-    hdr_next.tcp_flags = ip6 ? tcp[TCP_FLAGS_POS] : true_offset_bytes[4];
-    hdr_next.data_offset = data_offset;
-    hdr_next.l4_length = l4_length_ext[15:0];
-    hdr_next.exc_fragment = tcp4 && fragment;
-    hdr_next.exc_ip4_options = tcp4 && ip4_options;
-    hdr_next.exc_ip6_ext = ip6_ext;
-    hdr_next.possible_syn = ip6_ext || (tcp4 && (fragment || ip4_options) &&
+    hdr.src_port = ip6 ? {tcp[0], tcp[1]} : {true_offset_bytes[0], true_offset_bytes[1]};
+    hdr.dst_port = ip6 ? {tcp[2], tcp[3]} : {true_offset_bytes[2], true_offset_bytes[3]};
+    hdr.seq = {tcp[4], tcp[5], tcp[6], tcp[7]};
+    hdr.ack = {tcp[8], tcp[9], tcp[10], tcp[11]};
+    hdr.tcp_flags = ip6 ? tcp[TCP_FLAGS_POS] : true_offset_bytes[4];
+    hdr.data_offset = data_offset;
+    hdr.l4_length = l4_length_ext[15:0];
+    hdr.exc_fragment = tcp4 && fragment;
+    hdr.exc_ip4_options = tcp4 && ip4_options;
+    hdr.exc_ip6_ext = ip6_ext;
+    hdr.possible_syn = ip6_ext || (tcp4 && (fragment || ip4_options) &&
         (fragment_offset == '0) && true_offset_bytes[4][wt_synp_pkg::TCP_SYN]);
-    hdr_next.malformed = is_tcp &&
+    hdr.malformed = is_tcp &&
         ((data_offset < DATA_OFFSET_MIN) || header_past_frame || header_past_ip);
   end
 
+  // option bytes
+  assign opt_bytes = tcp[TCP_HDR_BYTES+:OPT_BYTES];
+  assign opt_len = (is_tcp && (data_offset > DATA_OFFSET_MIN)) ? tcp_hdr_len - 6'(TCP_HDR_BYTES) :
+      '0;
+
   // registers
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hdr_valid <= 1'b0;
-    else hdr_valid <= layout_valid;
+    if (!rst_n) info_valid <= 1'b0;
+    else info_valid <= layout_valid;
   end
 
   always_ff @(posedge clk) begin
-    hdr <= hdr_next;
     frame_ip4 <= ip4;
-    opt_bytes <= tcp[TCP_HDR_BYTES+:OPT_BYTES];
-    opt_len <= (is_tcp && (data_offset > DATA_OFFSET_MIN)) ? tcp_hdr_len - 6'(TCP_HDR_BYTES) : '0;
+    frame_tcp <= is_tcp;
+    l4_length <= l4_length_ext[15:0];
   end
 
   // assertions
 `ifndef SYNTHESIS
   a_tcp_is_ip :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_valid && hdr.is_tcp |-> hdr.is_ip);
+  assert property (@(posedge clk) disable iff (!rst_n) layout_valid && hdr.is_tcp |-> hdr.is_ip);
 
   a_tcp_no_exception :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hdr_valid && hdr.is_tcp |-> !(hdr.exc_fragment || hdr.exc_ip4_options || hdr.exc_ip6_ext));
+      layout_valid && hdr.is_tcp |-> !(hdr.exc_fragment || hdr.exc_ip4_options || hdr.exc_ip6_ext));
 
   a_six_offsets :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hdr_valid && hdr.is_tcp |-> hdr.l4_offset inside {8'd34, 8'd38, 8'd42, 8'd54, 8'd58, 8'd62});
+      layout_valid && hdr.is_tcp |-> hdr.l4_offset inside {8'd34, 8'd38, 8'd42, 8'd54, 8'd58, 8'd62});
 
   a_option_len :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hdr_valid |-> opt_len <= OPT_POS_W'(OPT_BYTES));
+      layout_valid |-> opt_len <= OPT_POS_W'(OPT_BYTES));
 `endif
 
 endmodule

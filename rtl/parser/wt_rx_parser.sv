@@ -26,22 +26,21 @@ module wt_rx_parser #(
 
   import wt_rx_parser_pkg::*;
 
-  localparam int unsigned HDR_CYCLES = 3;
-  localparam int unsigned OPT_CYCLES = HDR_CYCLES + 1 + OPT_STAGES;
-  localparam int unsigned HDR_PAD = wt_synp_pkg::T_HDR - HDR_CYCLES;
-  localparam int unsigned OPT_PAD = wt_synp_pkg::T_OPT - OPT_CYCLES;
+  localparam int unsigned HDR_CYCLES = 2;
+  localparam int unsigned HDR_DELAY = wt_synp_pkg::T_HDR - HDR_CYCLES;
+  localparam int unsigned OPT_DELAY = wt_synp_pkg::T_OPT - HDR_CYCLES;
 
   logic rx_continues;
   logic layout_valid;
   wt_layout_t layout;
   wt_csum_range_t csum_range;
   logic frame_ip4;
-  logic early_hdr_valid;
   hdr_t early_hdr;
+  logic info_valid;
+  logic frame_tcp;
+  logic [15:0] l4_length;
   opt_bytes_t opt_bytes;
   logic [OPT_POS_W-1:0] opt_len;
-  logic early_opt_valid;
-  opt_t early_opt;
 
   // frame starts
   wt_rx_frame_track #(
@@ -85,20 +84,23 @@ module wt_rx_parser #(
       .rst_n       (rst_n),
       .layout_valid(layout_valid),
       .layout      (layout),
-      .hdr_valid   (early_hdr_valid),
       .hdr         (early_hdr),
+      .info_valid  (info_valid),
       .frame_ip4   (frame_ip4),
+      .frame_tcp   (frame_tcp),
+      .l4_length   (l4_length),
       .opt_bytes   (opt_bytes),
       .opt_len     (opt_len)
   );
 
+  // header record delay
   wt_delay_pipe #(
       .T      (hdr_t),
-      .LATENCY(HDR_PAD)
-  ) u_hdr_pad (
+      .LATENCY(HDR_DELAY)
+  ) u_hdr_delay (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (early_hdr_valid),
+      .in_valid (layout_valid),
       .in_data  (early_hdr),
       .out_valid(hdr_valid),
       .out_data (hdr)
@@ -106,27 +108,16 @@ module wt_rx_parser #(
 
   // options
   wt_tcp_options #(
-      .opt_t(opt_t)
+      .LATENCY(OPT_DELAY),
+      .opt_t  (opt_t)
   ) u_options (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (early_hdr_valid),
+      .in_valid (layout_valid),
       .in_bytes (opt_bytes),
       .in_len   (opt_len),
-      .opt_valid(early_opt_valid),
-      .opt      (early_opt)
-  );
-
-  wt_delay_pipe #(
-      .T      (opt_t),
-      .LATENCY(OPT_PAD)
-  ) u_opt_pad (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (early_opt_valid),
-      .in_data  (early_opt),
-      .out_valid(opt_valid),
-      .out_data (opt)
+      .opt_valid(opt_valid),
+      .opt      (opt)
   );
 
   // checksums
@@ -145,16 +136,16 @@ module wt_rx_parser #(
       .l3_offset   (layout.l3_offset),
       .window_len  (layout.window_len),
       .csum_range  (csum_range),
-      .hdr_valid   (early_hdr_valid),
+      .hdr_valid   (info_valid),
       .frame_ip4   (frame_ip4),
-      .frame_tcp   (early_hdr.is_tcp),
-      .l4_length   (early_hdr.l4_length),
+      .frame_tcp   (frame_tcp),
+      .l4_length   (l4_length),
       .status_valid(status_valid),
       .status      (status)
   );
 
   // latency contract
-  if (HDR_CYCLES + 2 > wt_synp_pkg::T_HDR || OPT_CYCLES + 2 > wt_synp_pkg::T_OPT) begin : g_latency
+  if (HDR_DELAY < 2 || OPT_DELAY < OPT_STAGES + 2) begin : g_latency
     $error("parser pipeline is longer than its latency contract");
   end
 

@@ -52,7 +52,7 @@ package wt_rx_parser_pkg;
   localparam logic [7:0] OPT_LEN_TS = 8'd10;
 
   // option chain pipeline
-  localparam int unsigned OPT_STEP = 4;
+  localparam int unsigned OPT_STEP = 8;
   localparam int unsigned OPT_STAGES = OPT_BYTES / OPT_STEP;
 
   typedef logic [BEAT_BYTES-1:0][7:0] beat_bytes_t;
@@ -95,6 +95,19 @@ package wt_rx_parser_pkg;
   } wt_opt_pos_t;
 
   typedef wt_opt_pos_t [OPT_STEP-1:0] wt_opt_group_t;
+
+  // options found by the start chain, values are read from the bytes at the end
+  typedef struct packed {
+    logic malformed;
+    logic mss_present;
+    logic [OPT_POS_W-1:0] mss_start;
+    logic ws_present;
+    logic [OPT_POS_W-1:0] ws_start;
+    logic sackp_present;
+    logic ts_present;
+    logic [OPT_POS_W-1:0] ts_start;
+    logic [OPT_BYTES-1:0] nop_mask;
+  } wt_opt_found_t;
 
   function automatic logic [7:0] opt_byte(input opt_bytes_t bytes, input int unsigned position);
     return (position < OPT_BYTES) ? bytes[position] : 8'h00;

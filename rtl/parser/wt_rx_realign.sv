@@ -28,6 +28,8 @@ module wt_rx_realign #(
   localparam int unsigned USED_LAST = ETH_HDR_BYTES + MAX_VLAN_TAGS * VLAN_TAG_BYTES + L3_BYTES - 1;
 
   logic [WINDOW_BYTES-1:0][7:0] window;
+  logic [WINDOW_BYTES-1:0] window_valid;
+  logic [2:0] tag_select;
   logic [BEAT_LEN_W-1:0] first_len;
   logic [BEAT_LEN_W-1:0] next_len;
   logic [1:0] vlan_count;
@@ -49,18 +51,24 @@ module wt_rx_realign #(
   endfunction
 
   function automatic logic [15:0] window_word(input logic [WINDOW_BYTES-1:0][7:0] bytes,
+                                              input logic [WINDOW_BYTES-1:0] valid,
                                               input int unsigned position);
-    return {bytes[position], bytes[position+1]};
+    return {
+      valid[position] ? bytes[position] : 8'h00, valid[position+1] ? bytes[position+1] : 8'h00
+    };
   endfunction
 
-  // window, zero-filled outside the frame
+  // window bytes and their valid flags
   always_comb begin
     window = '0;
+    window_valid = '0;
     for (int i = USED_FIRST; i <= USED_LAST; i++) begin
       if (i < BEAT_BYTES) begin
-        window[i] = first_keep[i] ? first_data[i] : 8'h00;
+        window[i] = first_data[i];
+        window_valid[i] = first_keep[i];
       end else begin
-        window[i] = (next_valid && next_keep[i-BEAT_BYTES]) ? next_data[i-BEAT_BYTES] : 8'h00;
+        window[i] = next_data[i-BEAT_BYTES];
+        window_valid[i] = next_valid && next_keep[i-BEAT_BYTES];
       end
     end
   end
@@ -72,10 +80,10 @@ module wt_rx_realign #(
   always_comb begin
     logic outer_tag;
     logic inner_tag;
-    outer_tag = (window_word(window, ETHERTYPE_POS) == TPID_CTAG) ||
-        (window_word(window, ETHERTYPE_POS) == TPID_STAG);
-    inner_tag = (window_word(window, ETHERTYPE_POS + VLAN_TAG_BYTES) == TPID_CTAG) ||
-        (window_word(window, ETHERTYPE_POS + VLAN_TAG_BYTES) == TPID_STAG);
+    outer_tag = (window_word(window, window_valid, ETHERTYPE_POS) == TPID_CTAG) ||
+        (window_word(window, window_valid, ETHERTYPE_POS) == TPID_STAG);
+    inner_tag = (window_word(window, window_valid, ETHERTYPE_POS + VLAN_TAG_BYTES) == TPID_CTAG) ||
+        (window_word(window, window_valid, ETHERTYPE_POS + VLAN_TAG_BYTES) == TPID_STAG);
     if (!outer_tag) vlan_count = 2'd0;
     else if (!inner_tag) vlan_count = 2'd1;
     else vlan_count = 2'd2;
@@ -83,22 +91,26 @@ module wt_rx_realign #(
 
   always_comb begin
     unique case (vlan_count)
-      2'd1: ethertype = window_word(window, ETHERTYPE_POS + VLAN_TAG_BYTES);
-      2'd2: ethertype = window_word(window, ETHERTYPE_POS + 2 * VLAN_TAG_BYTES);
-      default: ethertype = window_word(window, ETHERTYPE_POS);
+      2'd1: ethertype = window_word(window, window_valid, ETHERTYPE_POS + VLAN_TAG_BYTES);
+      2'd2: ethertype = window_word(window, window_valid, ETHERTYPE_POS + 2 * VLAN_TAG_BYTES);
+      default: ethertype = window_word(window, window_valid, ETHERTYPE_POS);
     endcase
   end
 
-  assign l3_offset = L3_OFFSET_W'(ETH_HDR_BYTES) + L3_OFFSET_W'({vlan_count, 2'b00});
+  assign l3_offset  = L3_OFFSET_W'(ETH_HDR_BYTES) + L3_OFFSET_W'({vlan_count, 2'b00});
 
-  // shift to the IP header
+  // Shift to the IP header as a one-hot AND-OR per byte, with the TKEEP mask
+  // folded into the selects, to keep the 800-bit mux small.
+  assign tag_select = {vlan_count == 2'd2, vlan_count == 2'd1, vlan_count == 2'd0};
+
   always_comb begin
     for (int i = 0; i < L3_BYTES; i++) begin
-      unique case (vlan_count)
-        2'd1: l3[i] = window[ETH_HDR_BYTES+VLAN_TAG_BYTES+i];
-        2'd2: l3[i] = window[ETH_HDR_BYTES+2*VLAN_TAG_BYTES+i];
-        default: l3[i] = window[ETH_HDR_BYTES+i];
-      endcase
+      l3[i] = '0;
+      for (int t = 0; t <= MAX_VLAN_TAGS; t++) begin
+        int unsigned position;
+        position = ETH_HDR_BYTES + t * VLAN_TAG_BYTES + i;
+        l3[i] |= {8{tag_select[t] && window_valid[position]}} & window[position];
+      end
     end
   end
 

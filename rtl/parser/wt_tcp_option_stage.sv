@@ -2,11 +2,12 @@
 // Each stage owns OPT_STEP option byte positions. The pointer to the next
 // option start arrives from the stage before, and every owned position that
 // it reaches is a start, whose pre-decoded length moves the pointer on. Known
-// options are recorded at their first start, and the next group's positions
-// are decoded here so that the following stage only has to walk them.
+// options are recorded by their first start position only, and the next
+// group's positions are decoded here so that the following stage only has to
+// walk them.
 module wt_tcp_option_stage #(
     parameter int unsigned FIRST = 0,
-    parameter type opt_t = wt_synp_pkg::wt_opt_t
+    parameter type found_t = wt_rx_parser_pkg::wt_opt_found_t
 ) (
     input  logic                                                              clk,
     input  logic                                                              rst_n,
@@ -17,7 +18,7 @@ module wt_tcp_option_stage #(
     input  logic                                                              in_active,
     input  logic                            [wt_rx_parser_pkg::OPT_POS_W-1:0] in_ptr,
     input  logic                                                              in_unknown,
-    input  opt_t                                                              in_opt,
+    input  found_t                                                            in_found,
     output logic                                                              out_valid,
     output wt_rx_parser_pkg::opt_bytes_t                                      out_bytes,
     output logic                            [wt_rx_parser_pkg::OPT_POS_W-1:0] out_len,
@@ -25,7 +26,7 @@ module wt_tcp_option_stage #(
     output logic                                                              out_active,
     output logic                            [wt_rx_parser_pkg::OPT_POS_W-1:0] out_ptr,
     output logic                                                              out_unknown,
-    output opt_t                                                              out_opt
+    output found_t                                                            out_found
 );
 
   import wt_rx_parser_pkg::*;
@@ -35,20 +36,16 @@ module wt_tcp_option_stage #(
   logic active;
   logic [OPT_POS_W-1:0] ptr;
   logic unknown;
-  opt_t opt;
+  found_t found;
   opt_bytes_t kept_bytes;
   wt_opt_group_t next_group;
-
-  function automatic logic [5:0] tcp_offset(input int unsigned position);
-    return 6'(TCP_HDR_BYTES + position);
-  endfunction
 
   // walk the owned positions
   always_comb begin
     active = in_active;
     ptr = in_ptr;
     unknown = in_unknown;
-    opt = in_opt;
+    found = in_found;
 
     for (int j = 0; j < int'(OPT_STEP); j++) begin
       logic inside_header;
@@ -63,34 +60,28 @@ module wt_tcp_option_stage #(
         end else if (in_group[j].bad) begin
           active = 1'b0;
           unknown = 1'b0;
-          opt.malformed = 1'b1;
+          found.malformed = 1'b1;
         end else begin
           ptr = in_group[j].next;
           unknown = (in_group[j].kind == OPT_UNKNOWN);
           unique case (in_group[j].kind)
             OPT_MSS: begin
-              if (!opt.mss_present) begin
-                opt.mss_present = 1'b1;
-                opt.mss = {opt_byte(in_bytes, FIRST + j + 2), opt_byte(in_bytes, FIRST + j + 3)};
-                opt.mss_offset = tcp_offset(FIRST + j);
+              if (!found.mss_present) begin
+                found.mss_present = 1'b1;
+                found.mss_start   = OPT_POS_W'(FIRST + j);
               end
             end
             OPT_WS: begin
-              if (!opt.ws_present) begin
-                opt.ws_present = 1'b1;
-                opt.ws_shift   = opt_byte(in_bytes, FIRST + j + 2);
-                opt.ws_offset  = tcp_offset(FIRST + j);
+              if (!found.ws_present) begin
+                found.ws_present = 1'b1;
+                found.ws_start   = OPT_POS_W'(FIRST + j);
               end
             end
-            OPT_SACKP: opt.sackp_present = 1'b1;
+            OPT_SACKP: found.sackp_present = 1'b1;
             OPT_TS: begin
-              if (!opt.ts_present) begin
-                opt.ts_present = 1'b1;
-                for (int b = 0; b < 4; b++) begin
-                  opt.tsval[31-8*b-:8] = opt_byte(in_bytes, FIRST + j + 2 + b);
-                  opt.tsecr[31-8*b-:8] = opt_byte(in_bytes, FIRST + j + 6 + b);
-                end
-                opt.ts_offset = tcp_offset(FIRST + j);
+              if (!found.ts_present) begin
+                found.ts_present = 1'b1;
+                found.ts_start   = OPT_POS_W'(FIRST + j);
               end
             end
             default:   ;
@@ -98,7 +89,7 @@ module wt_tcp_option_stage #(
         end
       end
 
-      opt.nop_mask[FIRST+j] = active && inside_header && unknown;
+      found.nop_mask[FIRST+j] = active && inside_header && unknown;
     end
   end
 
@@ -127,7 +118,7 @@ module wt_tcp_option_stage #(
     out_active <= active;
     out_ptr <= ptr;
     out_unknown <= unknown;
-    out_opt <= opt;
+    out_found <= found;
   end
 
   // assertions

@@ -1,10 +1,13 @@
 // TCP option parser, one header a cycle.
 // The first register decodes the first group of option byte positions as if
 // an option started at each. A chain of OPT_STAGES stages then walks the
-// option starts OPT_STEP positions at a time, so the whole 40-byte option
-// area takes OPT_STAGES + 1 cycles whatever its layout.
+// option starts OPT_STEP positions at a time and notes where the known options
+// start. The option bytes wait in a delay RAM meanwhile, and the values are
+// read from them at those positions in the last cycle.
 module wt_tcp_options #(
-    parameter type opt_t = wt_synp_pkg::wt_opt_t
+    parameter int unsigned LATENCY = 13,
+    parameter type opt_t = wt_synp_pkg::wt_opt_t,
+    parameter type found_t = wt_rx_parser_pkg::wt_opt_found_t
 ) (
     input  logic                                                           clk,
     input  logic                                                           rst_n,
@@ -17,6 +20,8 @@ module wt_tcp_options #(
 
   import wt_rx_parser_pkg::*;
 
+  localparam int unsigned FOUND_PAD = LATENCY - OPT_STAGES - 2;
+
   logic chain_valid[OPT_STAGES+1];
   opt_bytes_t chain_bytes[OPT_STAGES+1];
   logic [OPT_POS_W-1:0] chain_len[OPT_STAGES+1];
@@ -24,8 +29,12 @@ module wt_tcp_options #(
   logic chain_active[OPT_STAGES+1];
   logic [OPT_POS_W-1:0] chain_ptr[OPT_STAGES+1];
   logic chain_unknown[OPT_STAGES+1];
-  opt_t chain_opt[OPT_STAGES+1];
+  found_t chain_found[OPT_STAGES+1];
   wt_opt_group_t first_group;
+
+  function automatic logic [5:0] tcp_offset(input logic [OPT_POS_W-1:0] position);
+    return 6'(TCP_HDR_BYTES) + 6'(position);
+  endfunction
 
   // first group decode
   always_comb begin
@@ -44,14 +53,14 @@ module wt_tcp_options #(
     chain_active[0] <= (in_len != '0);
     chain_ptr[0] <= '0;
     chain_unknown[0] <= 1'b0;
-    chain_opt[0] <= '0;
+    chain_found[0] <= '0;
   end
 
   // start chain
   for (genvar k = 0; k < OPT_STAGES; k++) begin : g_stage
     wt_tcp_option_stage #(
-        .FIRST(k * OPT_STEP),
-        .opt_t(opt_t)
+        .FIRST  (k * OPT_STEP),
+        .found_t(found_t)
     ) u_stage (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -62,7 +71,7 @@ module wt_tcp_options #(
         .in_active  (chain_active[k]),
         .in_ptr     (chain_ptr[k]),
         .in_unknown (chain_unknown[k]),
-        .in_opt     (chain_opt[k]),
+        .in_found   (chain_found[k]),
         .out_valid  (chain_valid[k+1]),
         .out_bytes  (chain_bytes[k+1]),
         .out_len    (chain_len[k+1]),
@@ -70,22 +79,111 @@ module wt_tcp_options #(
         .out_active (chain_active[k+1]),
         .out_ptr    (chain_ptr[k+1]),
         .out_unknown(chain_unknown[k+1]),
-        .out_opt    (chain_opt[k+1])
+        .out_found  (chain_found[k+1])
     );
   end
 
-  assign opt_valid = chain_valid[OPT_STAGES];
-  assign opt = chain_opt[OPT_STAGES];
+  // found options up to the value read
+  logic   pad_valid[FOUND_PAD+1];
+  found_t pad_found[FOUND_PAD+1];
+
+  assign pad_valid[0] = chain_valid[OPT_STAGES];
+  assign pad_found[0] = chain_found[OPT_STAGES];
+
+  for (genvar k = 0; k < FOUND_PAD; k++) begin : g_pad
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) pad_valid[k+1] <= 1'b0;
+      else pad_valid[k+1] <= pad_valid[k];
+    end
+
+    always_ff @(posedge clk) begin
+      pad_found[k+1] <= pad_found[k];
+    end
+  end
+
+  // option bytes held until the value read
+  logic held_valid;
+  opt_bytes_t held_bytes;
+  found_t found;
+  opt_t opt_next;
+
+  wt_delay_pipe #(
+      .T      (opt_bytes_t),
+      .LATENCY(LATENCY - 1)
+  ) u_bytes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_data  (in_bytes),
+      .out_valid(held_valid),
+      .out_data (held_bytes)
+  );
+
+  // option values
+  assign found = pad_found[FOUND_PAD];
+
+  always_comb begin
+    logic [1:0][7:0] mss_bytes;
+    logic [7:0][7:0] ts_bytes;
+    mss_bytes = held_bytes[found.mss_start+OPT_POS_W'(2)+:2];
+    ts_bytes = held_bytes[found.ts_start+OPT_POS_W'(2)+:8];
+
+    opt_next = '0;
+    opt_next.malformed = found.malformed;
+    opt_next.sackp_present = found.sackp_present;
+    opt_next.nop_mask = found.nop_mask;
+    if (found.mss_present) begin
+      opt_next.mss_present = 1'b1;
+      opt_next.mss = {mss_bytes[0], mss_bytes[1]};
+      opt_next.mss_offset = tcp_offset(found.mss_start);
+    end
+    if (found.ws_present) begin
+      opt_next.ws_present = 1'b1;
+      opt_next.ws_shift   = held_bytes[found.ws_start+OPT_POS_W'(2)];
+      opt_next.ws_offset  = tcp_offset(found.ws_start);
+    end
+    if (found.ts_present) begin
+      opt_next.ts_present = 1'b1;
+      for (int b = 0; b < 4; b++) begin
+        opt_next.tsval[31-8*b-:8] = ts_bytes[b];
+        opt_next.tsecr[31-8*b-:8] = ts_bytes[4+b];
+      end
+      opt_next.ts_offset = tcp_offset(found.ts_start);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) opt_valid <= 1'b0;
+    else opt_valid <= pad_valid[FOUND_PAD];
+  end
+
+  always_ff @(posedge clk) begin
+    opt <= opt_next;
+  end
+
+  if (LATENCY < OPT_STAGES + 2) begin : g_latency
+    $error("wt_tcp_options needs LATENCY of OPT_STAGES + 2 or more");
+  end
 
   // assertions
 `ifndef SYNTHESIS
   a_chain_ends_in_header :
   assert property (@(posedge clk) disable iff (!rst_n)
-      opt_valid && chain_active[OPT_STAGES] |-> chain_ptr[OPT_STAGES] == chain_len[OPT_STAGES]);
+      chain_valid[OPT_STAGES] && chain_active[OPT_STAGES]
+      |-> chain_ptr[OPT_STAGES] == chain_len[OPT_STAGES]);
 
   a_mask_inside_options :
   assert property (@(posedge clk) disable iff (!rst_n)
-      opt_valid |-> (opt.nop_mask >> chain_len[OPT_STAGES]) == '0);
+      chain_valid[OPT_STAGES] |-> (chain_found[OPT_STAGES].nop_mask >> chain_len[OPT_STAGES]) == '0);
+
+  a_values_inside_options :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pad_valid[FOUND_PAD] |-> (!found.mss_present || found.mss_start <= OPT_POS_W'(OPT_BYTES - 4)) &&
+      (!found.ws_present || found.ws_start <= OPT_POS_W'(OPT_BYTES - 3)) &&
+      (!found.ts_present || found.ts_start <= OPT_POS_W'(OPT_BYTES - 10)));
+
+  a_bytes_with_found :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid == pad_valid[FOUND_PAD]);
 `endif
 
 endmodule
