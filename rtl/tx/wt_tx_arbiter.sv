@@ -95,34 +95,54 @@ module wt_tx_arbiter #(
   end
 
   // output skid buffer
-  slot_t in_slot;
+  // Each register loads an AND-OR of one-hot selects, which maps to fewer
+  // gates than the equivalent chain of muxes.
+  slot_t host_slot;
+  slot_t synack_slot;
   slot_t main_q;
   slot_t skid_q;
   logic  main_valid_q;
   logic  skid_valid_q;
   logic  in_fire;
+  logic  drain;
+  logic  main_from_skid;
+  logic  main_from_host;
+  logic  main_from_synack;
+  logic  main_hold;
+  logic  skid_from_host;
+  logic  skid_from_synack;
+  logic  skid_hold;
 
   always_comb begin
-    in_slot = '0;
-    if (take_synack) begin
-      in_slot.synack = 1'b1;
-      in_slot.beat = synack_beat;
-      in_slot.beat.user = 1'b0;
-    end else begin
-      in_slot.beat.data = host_tx_tdata;
-      in_slot.beat.keep = host_tx_tkeep;
-      in_slot.beat.last = host_tx_tlast;
-    end
+    host_slot = '0;
+    host_slot.beat.data = host_tx_tdata;
+    host_slot.beat.keep = host_tx_tkeep;
+    host_slot.beat.last = host_tx_tlast;
+
+    synack_slot = '0;
+    synack_slot.synack = 1'b1;
+    synack_slot.beat.data = synack_beat.data;
+    synack_slot.beat.keep = synack_beat.keep;
+    synack_slot.beat.last = synack_beat.last;
   end
 
-  assign in_fire  = take_host || take_synack;
+  assign in_fire = take_host || take_synack;
   assign in_ready = !skid_valid_q;
+  assign drain = !main_valid_q || mac_tx_tready;
+
+  assign main_from_skid = drain && skid_valid_q;
+  assign main_from_host = drain && !skid_valid_q && take_host;
+  assign main_from_synack = drain && !skid_valid_q && take_synack;
+  assign main_hold = !(main_from_skid || main_from_host || main_from_synack);
+  assign skid_from_host = !drain && take_host;
+  assign skid_from_synack = !drain && take_synack;
+  assign skid_hold = !(skid_from_host || skid_from_synack);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       main_valid_q <= 1'b0;
       skid_valid_q <= 1'b0;
-    end else if (!main_valid_q || mac_tx_tready) begin
+    end else if (drain) begin
       main_valid_q <= skid_valid_q || in_fire;
       skid_valid_q <= 1'b0;
     end else if (in_fire) begin
@@ -131,12 +151,22 @@ module wt_tx_arbiter #(
   end
 
   always_ff @(posedge clk) begin
-    if (!main_valid_q || mac_tx_tready) begin
-      if (skid_valid_q) main_q <= skid_q;
-      else if (in_fire) main_q <= in_slot;
-    end else if (in_fire) begin
-      skid_q <= in_slot;
-    end
+    main_q <= ({$bits(
+        slot_t
+    ) {main_from_skid}} & skid_q) | ({$bits(
+        slot_t
+    ) {main_from_host}} & host_slot) | ({$bits(
+        slot_t
+    ) {main_from_synack}} & synack_slot) | ({$bits(
+        slot_t
+    ) {main_hold}} & main_q);
+    skid_q <= ({$bits(
+        slot_t
+    ) {skid_from_host}} & host_slot) | ({$bits(
+        slot_t
+    ) {skid_from_synack}} & synack_slot) | ({$bits(
+        slot_t
+    ) {skid_hold}} & skid_q);
   end
 
   assign mac_tx_tvalid = main_valid_q;
@@ -150,7 +180,7 @@ module wt_tx_arbiter #(
   end
 
   logic unused_user;
-  assign unused_user = main_q.beat.user;
+  assign unused_user = main_q.beat.user ^ synack_beat.user;
 
   // assertions
   a_one_source :

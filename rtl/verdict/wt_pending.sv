@@ -32,6 +32,7 @@ module wt_pending #(
   localparam int unsigned PAIR_W = CFG.index_w - 1;
   localparam int unsigned PAIR_KEY_W = FP_W + PAIR_W;
   localparam int unsigned CLEAR_DELAY = CFG.pending_clear_delay;
+  localparam logic [ENTRIES-1:0] FIRST_SLOT = 1;
 
   typedef logic [PAIR_KEY_W-1:0] key_t;
   typedef logic [PTR_W-1:0] ptr_t;
@@ -53,6 +54,8 @@ module wt_pending #(
   key_t entry_key[ENTRIES];
   logic [ENTRIES-1:0] entry_valid;
   logic [ENTRIES-1:0] entry_valid_next;
+  logic [ENTRIES-1:0] write_sel;
+  logic [ENTRIES-1:0] expire_sel;
 
   // probe pipeline
   logic probe_s1;
@@ -78,49 +81,35 @@ module wt_pending #(
   end
 
   // bypass of the entry written last cycle
+  // The write pointer has moved on since, so the slot is one place behind it.
   logic last_write;
-  ptr_t last_slot;
   key_t last_key;
   logic [ENTRIES-1:0] last_onehot;
   logic [ENTRIES-1:0] hit_vector;
 
-  always_comb begin
-    last_onehot = '0;
-    if (last_write) last_onehot[last_slot] = 1'b1;
-  end
+  assign last_onehot = last_write ? {write_sel[0], write_sel[ENTRIES-1:1]} : '0;
 
   assign hit_vector = ((match_s2 & ~last_onehot) | ((last_key == key_s2) ? last_onehot : '0)) &
       entry_valid;
   assign hit = probe_s2 && (hit_vector != '0);
 
   // delayed insert clears
-  logic insert_late_valid;
-  insert_ev_t insert_late;
   logic clear_valid;
   key_t clear_key;
   logic [ENTRIES-1:0] clear_vector;
 
   wt_delay_pipe #(
-      .T              (insert_ev_t),
-      .LATENCY        (CLEAR_DELAY - 1),
-      .RAM_MIN_LATENCY(CLEAR_DELAY)
+      .T              (key_t),
+      .LATENCY        (CLEAR_DELAY),
+      .RAM_MIN_LATENCY(CLEAR_DELAY + 1)
   ) u_insert_delay (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (insert_valid),
-      .in_data  (insert_ev),
-      .out_valid(insert_late_valid),
-      .out_data (insert_late)
+      .in_data  (pair_key(insert_ev.index, insert_ev.fp)),
+      .out_valid(clear_valid),
+      .out_data (clear_key)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) clear_valid <= 1'b0;
-    else clear_valid <= insert_late_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    clear_key <= pair_key(insert_late.index, insert_late.fp);
-  end
 
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
@@ -155,9 +144,8 @@ module wt_pending #(
   end
 
   // allocation and expiry pointers
-  ptr_t write_ptr;
-  ptr_t expire_ptr;
-  ptr_t expire_ptr_next;
+  // Both pointers are one-hot rings, so the head stamp and valid bit are read
+  // through AND-OR selects and a write enables its entry with one gate.
   logic [COUNT_W-1:0] count;
   logic write_accept;
   logic head_live;
@@ -167,14 +155,22 @@ module wt_pending #(
   logic expire_advance;
   logic overwrite;
   logic advance;
-  logic [TIME_W-1:0] head_stamp;
-  logic [TIME_W-1:0] stamp_read;
-  logic stamp_bypass;
-  logic [TIME_W-1:0] stamp_bypass_data;
+  time_t entry_stamp[ENTRIES];
+  time_t head_stamp;
+
+  function automatic logic [ENTRIES-1:0] rotate(input logic [ENTRIES-1:0] sel);
+    return {sel[ENTRIES-2:0], sel[ENTRIES-1]};
+  endfunction
+
+  always_comb begin
+    head_stamp = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      head_stamp |= entry_stamp[i] & {TIME_W{expire_sel[i]}};
+    end
+  end
 
   assign write_accept = write_valid && !flush_done;
-  assign head_live = entry_valid[expire_ptr];
-  assign head_stamp = stamp_bypass ? stamp_bypass_data : stamp_read;
+  assign head_live = (entry_valid & expire_sel) != '0;
   assign head_after_now = head_stamp > now;
   assign head_within_limit = head_stamp <= expiry_limit;
   assign head_due = limit_wrapped ? (head_after_now && head_within_limit) :
@@ -182,54 +178,29 @@ module wt_pending #(
   assign expire_advance = (count != '0) && (!head_live || head_due);
   assign overwrite = write_accept && (count == COUNT_W'(ENTRIES));
   assign advance = expire_advance || overwrite;
-  assign expire_ptr_next = flush_done ? write_ptr : expire_ptr + ptr_t'(advance);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_ptr <= '0;
-      expire_ptr <= '0;
+      write_sel <= FIRST_SLOT;
+      expire_sel <= FIRST_SLOT;
       count <= '0;
     end else begin
-      expire_ptr <= expire_ptr_next;
+      if (flush_done) expire_sel <= write_sel;
+      else if (advance) expire_sel <= rotate(expire_sel);
       if (flush_done) begin
         count <= '0;
       end else begin
-        write_ptr <= write_ptr + ptr_t'(write_accept);
+        if (write_accept) write_sel <= rotate(write_sel);
         count <= count + COUNT_W'(write_accept) - COUNT_W'(advance);
       end
     end
   end
 
-  // Write stamps sit in a small RAM read one cycle ahead at the next head.
-  // A stamp written to that same slot in the read cycle is forwarded because
-  // the RAM returns the old word.
-  wt_ram_1r1w #(
-      .WIDTH(TIME_W),
-      .DEPTH(ENTRIES)
-  ) u_stamps (
-      .clk    (clk),
-      .wr_en  (write_accept),
-      .wr_addr(write_ptr),
-      .wr_data(now),
-      .rd_en  (1'b1),
-      .rd_addr(expire_ptr_next),
-      .rd_data(stamp_read)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stamp_bypass <= 1'b0;
-    else stamp_bypass <= write_accept && (write_ptr == expire_ptr_next);
-  end
-
-  always_ff @(posedge clk) begin
-    stamp_bypass_data <= now;
-  end
-
   // entry state
   always_comb begin
     entry_valid_next = entry_valid & ~clear_vector;
-    if (expire_advance && head_live) entry_valid_next[expire_ptr] = 1'b0;
-    if (write_accept) entry_valid_next[write_ptr] = 1'b1;
+    if (expire_advance) entry_valid_next = entry_valid_next & ~expire_sel;
+    if (write_accept) entry_valid_next = entry_valid_next | write_sel;
     if (flush_done) entry_valid_next = '0;
   end
 
@@ -244,9 +215,13 @@ module wt_pending #(
   end
 
   always_ff @(posedge clk) begin
-    if (write_accept) entry_key[write_ptr] <= key_s2;
-    last_slot <= write_ptr;
-    last_key  <= key_s2;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (write_accept && write_sel[i]) begin
+        entry_key[i]   <= key_s2;
+        entry_stamp[i] <= now;
+      end
+    end
+    last_key <= key_s2;
   end
 
   // invariants
@@ -256,18 +231,25 @@ module wt_pending #(
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> probe_s2);
   a_write_new :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !hit);
+  a_pointers_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(write_sel) && $onehot(expire_sel));
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!rst_n) flush_done |=> entry_valid == '0);
 
 `ifndef SYNTHESIS
   logic [ENTRIES-1:0] region;
   logic keys_unique;
+  ptr_t expire_index;
   ptr_t offset;
 
   always_comb begin
+    expire_index = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (expire_sel[i]) expire_index = ptr_t'(i);
+    end
     offset = '0;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      offset = ptr_t'(i) - expire_ptr;
+      offset = ptr_t'(i) - expire_index;
       region[i] = COUNT_W'(offset) < count;
     end
     keys_unique = 1'b1;
