@@ -8,7 +8,7 @@ RTL_F := rtl/wt_synp.f
 VERILATOR ?= verilator
 PYTHON ?= $(BUILD)/venv/bin/python
 
-.PHONY: all lint lint-verilator lint-slang elab test test-one clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants clean
 
 all: lint elab test
 
@@ -36,10 +36,11 @@ test: build-budget build-filter build-top
 	scripts/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --results $(BUILD)/results \
 		--known dv/known_issues.txt
 
-# one test by name, for the mutant runs
-test-one: build-budget build-filter build-top
-	scripts/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --results $(BUILD)/results \
-		--only $(TEST)
+# mutants: one-line faults of the table, each on a copy, against its test;
+# MUTANT_UNITS are the units whose rows run in CI
+MUTANT_UNITS ?= filter host
+mutants:
+	scripts/mutants.py run --units $(MUTANT_UNITS)
 
 include dv/top/top.mk
 include dv/filter/filter.mk

@@ -58,12 +58,16 @@ The realigner builds the 128-byte header window from the registered first
 beat and the live second beat, zero-filled past TKEEP and past TLAST, so a
 single-beat frame never sees the next frame's bytes. It then drops the VLAN
 tags so that the IP header starts at byte 0, which leaves only the IPv4 or
-IPv6 choice for the TCP header. The option parser is a start chain of ten
-stages with four byte positions each: every position already knows where
+IPv6 choice for the TCP header. The option parser is a start chain of five
+stages with eight byte positions each. Every position already knows where
 the next option would start if one started there, and a stage only settles
-which of its positions really start an option. The checksum unit sums each
-beat as 32 masked 16-bit words on the frame's own alignment and accumulates
-them per frame. Frame status leaves 6 cycles after TLAST.
+which of its positions really start an option and notes where MSS, window
+scale and timestamp begin. The option bytes wait in a delay RAM meanwhile,
+and the values are read from them at those positions in the last cycle. The
+header record also waits in a delay RAM, sized to map to a macro. The
+checksum unit sums each beat as 32 masked 16-bit words on the frame's own
+alignment and accumulates them per frame. Frame status leaves 6 cycles after
+TLAST.
 
 Flow hasher and cookie engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -88,7 +92,14 @@ engine (``wt_cuckoo_command``), which reads only banks the lookup leaves
 free and writes whole words back. The relocation chain
 (``wt_cuckoo_chain``) runs beside it with its own victim register and a
 stash reservation, and a scoreboard (``wt_cuckoo_scoreboard``) keeps the two
-off each other's words. The flush sweep (``wt_cuckoo_sweep``) clears all
+off each other's words. A plain random walk turned out too weak near 95%
+load, because an insert puts each fingerprint in the emptier of its two
+buckets, so a stored fingerprint's other bucket has room only about 4% of
+the time. The chain therefore hashes the four residents as their word
+arrives and, in the next cycle, peeks at their other buckets in banks that
+nobody else uses that cycle, then evicts a resident whose other bucket has
+room. The peeks take no scoreboard entry and only steer the choice. An
+unstalled step takes 4 cycles. The flush sweep (``wt_cuckoo_sweep``) clears all
 banks in parallel, word by word, yielding to lookups.
 
 Verdict and delay line
@@ -123,6 +134,10 @@ Register unit
 
 The AXI4-Lite slave serves reads and writes independently. Policy entries
 are staged and copied to the active table in one cycle. The policy match
-compares all 16 entries in parallel over four stages, and the rate meters
-update in a pipeline that forwards a count to the next request for the same
-meter. Counters are 64 bits with the carry into the upper half registered.
+compares all 16 active entries in parallel in its first stage, picks the
+lowest match in the second and reads and updates that entry's rate meter in
+the third, so the answer leaves 4 cycles after the request. Each entry
+builds one 32-bit prefix mask, and each address word takes all bits, that
+mask or nothing. A meter keeps the cycle its grace period ends and compares
+it with a shared free-running count, instead of counting down. Counters are
+64 bits with the carry into the upper half registered.

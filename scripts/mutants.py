@@ -1,15 +1,18 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults into the mutant table, and run them against their tests."""
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
 
 UNITS = ["parser", "hash", "filter", "verdict", "host", "tx", "ctrl"]
 TABLE = "dv/mutants/mutants.tsv"
+TEST_LISTS = ["dv/filter/tests.txt", "dv/top/tests.txt"]
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # fixed operator list, tried in this order on each drawn line
@@ -35,13 +38,13 @@ CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|&&|\|\||==|!=|\?")
 SKIP = re.compile(r"^\s*(//|assert|assume|cover|a_\w+\s*:|localparam|parameter|import|"
                   r"logic|typedef|module|endmodule|input|output|function|return)")
 DEFAULT_TEST = {
-    "parser": "top_benign",
-    "hash": "top_benign",
-    "filter": "filter_random_small",
-    "verdict": "top_pending_segments",
-    "host": "top_oversize",
-    "tx": "top_syn_flood",
-    "ctrl": "top_registers",
+    "parser": "top_cases",
+    "hash": "top_handshakes",
+    "filter": "filter_random_mix_small",
+    "verdict": "top_pending",
+    "host": "formal_sim",
+    "tx": "top_synflood_backpressure",
+    "ctrl": "top_epoch",
 }
 
 
@@ -119,15 +122,27 @@ def draw(args):
     print("%d rows in %s" % (len(rows), TABLE))
 
 
+def test_command(name):
+    for path in TEST_LISTS:
+        with open(path) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line and line.split()[0] == name:
+                    return shlex.split(line.split(None, 2)[2])
+    return None
+
+
 def run_row(row, work, make_jobs):
     root = os.path.join(work, row["id"])
     shutil.rmtree(root, ignore_errors=True)
     os.makedirs(root)
-    for item in ["rtl", "dv", "sw", "scripts", "Makefile"]:
+    for item in ["rtl", "dv", "sw", "scripts", "formal", "Makefile"]:
         if os.path.isdir(item):
             shutil.copytree(item, os.path.join(root, item))
         else:
             shutil.copy(item, root)
+    os.makedirs(os.path.join(root, "build"))
+    os.symlink(os.path.abspath("build/venv"), os.path.join(root, "build", "venv"))
     path = os.path.join(root, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -137,16 +152,37 @@ def run_row(row, work, make_jobs):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    os.symlink(os.path.abspath("build/venv"), os.path.join(root, "venv"))
-    result = subprocess.run(["make", "-C", root, "BUILD=build", "PYTHON=venv/bin/python",
-                             "JOBS=%d" % make_jobs, "test-one", "TEST=" + row["test"]],
-                            capture_output=True, text=True)
+
+    # build what the test needs, then run it; a build error is no kill
+    if row["test"] == "formal_sim":
+        build = ["make", "-C", root, "BUILD=build", "formal-sim"]
+        command = None
+    else:
+        command = test_command(row["test"])
+        if command is None:
+            return "no such test"
+        binary = command[1] if command[0].endswith(".sh") else command[0]
+        build = ["make", "-C", root, "BUILD=build", "JOBS=%d" % make_jobs, binary]
+    result = subprocess.run(build, capture_output=True, text=True)
     log = result.stdout + result.stderr
+    if command is None:
+        verdict = "survived" if result.returncode == 0 else "killed"
+        if "BUILD FAILED" in log or "%Error" in log:
+            verdict = "build error"
+    elif result.returncode != 0:
+        verdict = "build error"
+    else:
+        try:
+            run = subprocess.run(command, cwd=root, capture_output=True, text=True, timeout=1800)
+            log += run.stdout + run.stderr
+            passed = run.returncode == 0 and "\nPASS" in "\n" + run.stdout and \
+                "\nFAIL" not in "\n" + run.stdout
+            verdict = "survived" if passed else "killed"
+        except subprocess.TimeoutExpired:
+            verdict = "time-out"
     with open(os.path.join(root, "mutant.log"), "w") as handle:
         handle.write(log)
-    if "BUILD FAILED" in log:
-        return "build error"
-    return "survived" if result.returncode == 0 else "killed"
+    return verdict
 
 
 def run(args):
@@ -159,10 +195,13 @@ def run(args):
                     ident, _, reason = line.strip().partition(" ")
                     waived[ident] = reason
     survivors = 0
-    for row in rows:
-        state = run_row(row, args.work, args.jobs)
-        if state == "survived" and row["id"] in waived:
-            state = "survived, waived: " + waived[row["id"]]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        states = list(pool.map(lambda row: run_row(row, args.work, args.jobs), rows))
+    for row, state in zip(rows, states):
+        if state in ("survived", "time-out") and row["id"] in waived:
+            state += ", waived: " + waived[row["id"]]
+        elif state in ("build error", "line gone"):
+            state += ", leaves the table"
         elif state != "killed":
             survivors += 1
         print("%s %-8s %-7s %s:%s  %s" % (row["id"], row["unit"], row["kind"], row["file"],
@@ -180,7 +219,8 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--work", default="build/mutants")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--parallel", type=int, default=max(1, os.cpu_count() // 2))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -32,26 +32,27 @@ module wt_policy_match #(
 
   localparam int unsigned WORD_W = 32;
   localparam int unsigned WORDS = wt_synp_pkg::ADDR_W / WORD_W;
-  localparam int unsigned WORD_BITS_W = $clog2(WORD_W + 1);
+  localparam int unsigned OFFSET_W = $clog2(WORD_W);
   localparam int unsigned PREFIX_W = wt_ctrl_pkg::PREFIX_LEN_W;
-  localparam logic [PREFIX_W-1:0] IP6_BITS = PREFIX_W'(wt_synp_pkg::ADDR_W);
   localparam logic [PREFIX_W-1:0] IP4_BITS = PREFIX_W'(WORD_W);
 
-  // bits of address word w (0 holds bits 127:96) that an entry compares
-  function automatic logic [WORD_BITS_W-1:0] word_bits(input logic [PREFIX_W-1:0] prefix_len,
-                                                       input logic ip6, input int unsigned w);
-    logic [PREFIX_W-1:0] length;
-    if (!ip6) begin
-      length = (prefix_len > IP4_BITS) ? IP4_BITS : prefix_len;
-      return (w == WORDS - 1) ? WORD_BITS_W'(length) : '0;
-    end
-    length = (prefix_len > IP6_BITS) ? IP6_BITS : prefix_len;
-    if (int'(length[PREFIX_W-1:5]) > w) return WORD_BITS_W'(WORD_W);
-    if (int'(length[PREFIX_W-1:5]) == w) return WORD_BITS_W'(length[4:0]);
-    return '0;
+  // address word w (0 holds bits 127:96) lies wholly inside the prefix
+  function automatic logic word_full(input logic [PREFIX_W-1:0] prefix_len, input logic ip6,
+                                     input int unsigned w);
+    if (!ip6) return w == WORDS - 1 && prefix_len >= IP4_BITS;
+    return prefix_len >= PREFIX_W'(WORD_W * (w + 1));
   endfunction
 
-  function automatic logic [WORD_W-1:0] prefix_mask(input logic [WORD_BITS_W-1:0] bits);
+  // the prefix ends inside address word w
+  function automatic logic word_partial(input logic [PREFIX_W-1:0] prefix_len, input logic ip6,
+                                        input int unsigned w);
+    if (!ip6) return w == WORDS - 1 && prefix_len < IP4_BITS;
+    return int'(prefix_len[PREFIX_W-1:OFFSET_W]) == w;
+  endfunction
+
+  // Every word starts on a multiple of 32 bits, so one mask from the low bits
+  // of the prefix length serves whichever word the prefix ends in.
+  function automatic logic [WORD_W-1:0] partial_mask(input logic [OFFSET_W-1:0] bits);
     return ~({WORD_W{1'b1}} >> bits);
   endfunction
 
@@ -74,17 +75,20 @@ module wt_policy_match #(
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
+      logic [WORD_W-1:0] partial;
+      logic [WORD_W-1:0] mask;
       logic [WORD_W-1:0] diff;
       logic address_equal;
       logic port_equal;
+      partial = partial_mask(policy_table[e].prefix_len[OFFSET_W-1:0]);
       address_equal = 1'b1;
       for (int w = 0; w < WORDS; w++) begin
+        mask = '0;
+        if (word_full(policy_table[e].prefix_len, policy_table[e].ip6, w)) mask = '1;
+        else if (word_partial(policy_table[e].prefix_len, policy_table[e].ip6, w)) mask = partial;
         diff = s1_req.dst_addr[WORD_W*(WORDS-1-w)+:WORD_W]
             ^ policy_table[e].addr[WORD_W*(WORDS-1-w)+:WORD_W];
-        if ((diff & prefix_mask(
-                word_bits(policy_table[e].prefix_len, policy_table[e].ip6, w)
-            )) != '0)
-          address_equal = 1'b0;
+        if ((diff & mask) != '0) address_equal = 1'b0;
       end
       port_equal = policy_table[e].any_port || !s1_req.port_valid
           || s1_req.dst_port == policy_table[e].port;

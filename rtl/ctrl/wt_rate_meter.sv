@@ -1,10 +1,11 @@
 // SYN rate meters of the policy entries and the default
 //
 // Every meter counts the SYNs of its index in a common window of RATE_WINDOW
-// cycles. A meter engages in the cycle its count passes RATE_HIGH, opens a
-// grace period of GRACE_CYCLES, and disengages at the end of a window whose
-// count stayed at or below RATE_LOW. Only one meter counts in a cycle, so
-// the increment and the high compare are shared and finish in that cycle.
+// cycles. A meter engages in the cycle its count passes RATE_HIGH and
+// disengages at the end of a window whose count stayed at or below RATE_LOW.
+// Only one meter counts in a cycle, so the increment and the high compare are
+// shared. The grace period is kept as the cycle at which it ends, which a free
+// running cycle count is compared against.
 module wt_rate_meter #(
     parameter  int unsigned METERS  = wt_synp_pkg::POLICY_ENTRIES + 1,
     localparam int unsigned INDEX_W = wt_synp_pkg::POLICY_IDX_W,
@@ -28,9 +29,11 @@ module wt_rate_meter #(
   logic [TIMER_W-1:0] window_left;
   logic window_end;
   logic [METERS-1:0][RATE_W-1:0] count;
-  logic [METERS-1:0][TIMER_W-1:0] grace_left;
+  logic [TIMER_W-1:0] now;
+  logic [METERS-1:0][TIMER_W-1:0] grace_end;
   logic [METERS-1:0] engaged;
   logic [METERS-1:0] grace_open;
+  logic [METERS-1:0] grace_over;
   logic [METERS-1:0] counting;
   logic [METERS-1:0] engaging;
   logic [METERS-1:0] quiet;
@@ -47,6 +50,13 @@ module wt_rate_meter #(
     else window_left <= window_left - TIMER_W'(1);
   end
 
+  // Only equality with now is checked, so a grace period of up to 2^32 - 1
+  // cycles ends correctly across the wrap of the cycle count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) now <= '0;
+    else now <= now + TIMER_W'(1);
+  end
+
   // shared count and high compare, and the state seen before the request's own SYN
   always_comb begin
     hit_value   = '0;
@@ -58,7 +68,7 @@ module wt_rate_meter #(
         hit_value   = count[m];
         hit_limit   = rate_high[m];
         hit_engaged = engaged[m];
-        hit_grace   = engaged[m] && grace_left[m] != '0;
+        hit_grace   = engaged[m] && grace_open[m];
       end
     end
   end
@@ -70,8 +80,8 @@ module wt_rate_meter #(
     for (int m = 0; m < METERS; m++) begin
       counting[m] = hit_valid && hit_count && hit_index == INDEX_W'(m);
       engaging[m] = counting[m] && hit_exceeds && !engaged[m];
-      quiet[m] = count[m] < rate_low[m] || (!counting[m] && count[m] == rate_low[m]);
-      grace_open[m] = grace_left[m] != '0;
+      quiet[m] = {rate_low[m], 1'b0} >= {count[m], counting[m]};
+      grace_over[m] = now == grace_end[m];
     end
   end
 
@@ -79,7 +89,8 @@ module wt_rate_meter #(
     if (!rst_n) begin
       count <= '0;
       engaged <= '0;
-      grace_left <= '0;
+      grace_open <= '0;
+      grace_end <= '0;
     end else begin
       for (int m = 0; m < METERS; m++) begin
         if (window_end) count[m] <= '0;
@@ -87,12 +98,13 @@ module wt_rate_meter #(
 
         if (window_end && quiet[m]) begin
           engaged[m] <= 1'b0;
-          grace_left[m] <= '0;
+          grace_open[m] <= 1'b0;
         end else if (engaging[m]) begin
           engaged[m] <= 1'b1;
-          grace_left[m] <= grace_cycles;
-        end else if (grace_open[m]) begin
-          grace_left[m] <= grace_left[m] - TIMER_W'(1);
+          grace_open[m] <= grace_cycles != '0;
+          grace_end[m] <= now + grace_cycles;
+        end else if (grace_over[m]) begin
+          grace_open[m] <= 1'b0;
         end
       end
     end
