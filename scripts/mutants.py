@@ -37,6 +37,8 @@ OPERATORS = [
 CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|&&|\|\||==|!=|\?")
 SKIP = re.compile(r"^\s*(//|assert|assume|cover|a_\w+\s*:|localparam|parameter|import|"
                   r"logic|typedef|module|endmodule|input|output|function|return)")
+# assertion bodies and elaboration-time checks are not logic
+NOT_LOGIC = re.compile(r"property|\|->|\|=>|\$error|\$fatal|\$display|_check\b|disable iff")
 DEFAULT_TEST = {
     "parser": "top_cases",
     "hash": "top_handshakes",
@@ -70,9 +72,16 @@ def candidates(unit):
         path = os.path.join(folder, name)
         with open(path) as handle:
             lines = handle.read().split("\n")
+        in_assertion = False
         for number, text in enumerate(lines, 1):
             body = text.split("//", 1)[0].rstrip()
-            if not body.strip() or SKIP.match(body) or "property" in body:
+            # whole assertion statements are skipped, not only their first line
+            if re.search(r"\bassert\b|\bassume\b|\bcover\b", body):
+                in_assertion = True
+            if in_assertion:
+                in_assertion = ";" not in body
+                continue
+            if not body.strip() or SKIP.match(body) or NOT_LOGIC.search(body) or "unused" in body:
                 continue
             operator, mutated = mutate(body)
             if operator is None:
@@ -104,17 +113,25 @@ def read_table():
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [c for unit in UNITS for c in candidates(unit) if (c[0], str(c[1])) not in taken]
-    control = [c for c in pool if c[2] == "control"]
-    data = [c for c in pool if c[2] == "data"]
-    half = args.count // 2
-    picked = shuf(control, args.count - half, args.seed) + shuf(data, half, args.seed + 1)
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
-    for path, number, kind, old, new in picked:
-        unit = path.split(os.sep)[1]
-        rows.append({"id": "M%02d" % next_id, "unit": unit, "kind": kind, "file": path,
-                     "line": str(number), "old": old, "new": new, "test": DEFAULT_TEST[unit]})
-        next_id += 1
+
+    # an equal share for every unit, and half of all rows in control logic
+    shares = [args.count // len(UNITS) + (1 if i < args.count % len(UNITS) else 0)
+              for i in range(len(UNITS))]
+    control_left = args.count // 2
+    for number, (unit, share) in enumerate(zip(UNITS, shares)):
+        pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
+        control = [c for c in pool if c[2] == "control"]
+        data = [c for c in pool if c[2] == "data"]
+        units_left = len(UNITS) - number
+        want_control = min(share, -(-control_left // units_left))
+        picked = shuf(control, want_control, args.seed + number)
+        picked += shuf(data, share - len(picked), args.seed + 100 + number)
+        control_left -= sum(1 for c in picked if c[2] == "control")
+        for path, line, kind, old, new in picked:
+            rows.append({"id": "M%02d" % next_id, "unit": unit, "kind": kind, "file": path,
+                         "line": str(line), "old": old, "new": new, "test": DEFAULT_TEST[unit]})
+            next_id += 1
     with open(TABLE, "w", newline="") as handle:
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
