@@ -183,9 +183,10 @@ def run_row(row, work, make_jobs):
     result = subprocess.run(build, capture_output=True, text=True)
     log = result.stdout + result.stderr
     if command is None:
-        verdict = "survived" if result.returncode == 0 else "killed"
-        if "BUILD FAILED" in log or "%Error" in log:
-            verdict = "build error"
+        # formal-sim builds and then runs; no binary means the copy did not build
+        built = os.path.exists(os.path.join(root, "build", "formal", "sim", "wt_formal_tb"))
+        verdict = "build error" if not built else \
+            ("survived" if result.returncode == 0 else "killed")
     elif result.returncode != 0:
         verdict = "build error"
     else:
