@@ -67,6 +67,7 @@ module wt_cuckoo_chain #(
     output logic [      FP_W-1:0]                              victim_load_fp,
     output logic                                               place,
     output logic                                               park,
+    output logic [   INDEX_W-1:0]                              park_index,
     output logic                                               drain_place,
     output logic                                               drain_start,
     output logic [     SEL_W-1:0]                              drain_sel,
@@ -77,6 +78,7 @@ module wt_cuckoo_chain #(
   localparam int unsigned BUCKET_W = wt_synp_pkg::BUCKET_W;
   localparam int unsigned STEP_W = $clog2(CFG.max_relocations + 1);
   localparam int unsigned YIELD_STEPS = (CFG.max_relocations < 8) ? 1 : CFG.max_relocations / 4;
+  localparam logic [INDEX_W-1:0] GROUP_BIT = INDEX_W'(1) << (IW - 1);
   localparam logic [15:0] LFSR_TAPS = 16'hB400;
   localparam logic [15:0] LFSR_SEED = 16'h5EED;
 
@@ -102,6 +104,7 @@ module wt_cuckoo_chain #(
   logic drained;
   logic [FP_W-1:0] drain_fp;
   logic [INDEX_W-1:0] drain_index;
+  logic [INDEX_W-1:0] drain_base;
   logic [GROUPS-1:0][INDEX_W-1:0] pair;
   logic [STEP_W-1:0] steps;
   logic [GROUPS-1:0] placed_valid;
@@ -118,7 +121,10 @@ module wt_cuckoo_chain #(
   logic drain_go;
   logic drain_passed;
   logic [ENTRIES-1:0] drain_after;
+  logic [ENTRIES-1:0] drain_onehot;
   logic [SEL_W-1:0] drain_pick;
+  logic [INDEX_W-1:0] pick_index;
+  logic [FP_W-1:0] pick_fp;
 
   // read issue
   logic target_group;
@@ -141,12 +147,10 @@ module wt_cuckoo_chain #(
   action_e next_action;
   logic next_group;
   logic [SLOT_SEL_W-1:0] next_slot;
-  logic [WORD_W-1:0] next_word;
 
   action_e action;
   logic action_group;
   logic [SLOT_SEL_W-1:0] action_slot;
-  logic [WORD_W-1:0] action_word;
   logic [FP_W-1:0] action_evicted;
   logic [INDEX_W-1:0] action_next_target;
 
@@ -157,8 +161,16 @@ module wt_cuckoo_chain #(
   // peeks at the other buckets of the residents
   logic data_group;
   logic [BUCKET_W-1:0] data_bucket;
+  logic [SLOTS-1:0][INDEX_W-1:0] hash_index;
+  logic [SLOTS-1:0][FP_W-1:0] hash_fp;
   logic [SLOTS-1:0][INDEX_W-1:0] data_alt;
+  logic [INDEX_W-1:0] drain_alt;
   logic [SLOTS-1:0] peek_issue;
+  logic peek_group;
+  logic peek_go;
+  logic [BANKS-1:0] bank_free;
+  logic [BANKS-1:0][SLOTS-1:0] slot_on_bank;
+  logic [SLOTS-1:0] first_on_bank;
   logic [GROUPS-1:0][BANKS-1:0][1:0] bank_room;
   logic [SLOTS-1:0] room;
   logic [SLOTS-1:0] candidate;
@@ -170,15 +182,18 @@ module wt_cuckoo_chain #(
 
   // rotating pick over used entries
   always_comb begin
-    drain_pick = '0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       drain_after[e] = stash_used[e] && (SEL_W'(e) >= drain_pointer);
     end
-    for (int unsigned e = ENTRIES; e > 0; e--) begin
-      if (stash_used[e-1]) drain_pick = SEL_W'(e - 1);
-    end
-    for (int unsigned e = ENTRIES; e > 0; e--) begin
-      if (drain_after[e-1]) drain_pick = SEL_W'(e - 1);
+    if (drain_after != '0) drain_onehot = drain_after & ~(drain_after - ENTRIES'(1'b1));
+    else drain_onehot = stash_used & ~(stash_used - ENTRIES'(1'b1));
+    drain_pick = '0;
+    pick_index = '0;
+    pick_fp = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      drain_pick = drain_pick | ({SEL_W{drain_onehot[e]}} & SEL_W'(e));
+      pick_index = pick_index | ({INDEX_W{drain_onehot[e]}} & stash_index[e]);
+      pick_fp = pick_fp | ({FP_W{drain_onehot[e]}} & stash_fp[e]);
     end
   end
 
@@ -212,7 +227,6 @@ module wt_cuckoo_chain #(
   assign wr_group = action_group;
   assign wr_bank = pair[action_group][BANK_SEL_W-1:0];
   assign wr_addr = WORD_AW'(pair[action_group] >> 4);
-  assign wr_data = action_word;
   // removals by the command engine only happen under lock, so only kill can cut a commit
   assign commit = (state == CH_WRITE) && !kill && !lock
       && (!writes_bank || !lookup_busy[wr_group][wr_bank]);
@@ -239,28 +253,62 @@ module wt_cuckoo_chain #(
   assign data_bucket = pair[data_group][3] ? rd_word[data_group][WORD_W-1:BUCKET_W]
       : rd_word[data_group][BUCKET_W-1:0];
 
+  // hash 0 also gives the pair of a drained entry in CH_PAIR
   for (genvar s = 0; s < SLOTS; s++) begin : g_data_alt
-    assign data_alt[s] = wt_synp_pkg::wt_alt_index(pair[data_group], data_bucket[s*FP_W+:FP_W], IW);
+    if (s == 0) begin : g_shared
+      assign hash_index[s] = (state == CH_PAIR) ? drain_base : pair[data_group];
+      assign hash_fp[s] = (state == CH_PAIR) ? drain_fp : data_bucket[s*FP_W+:FP_W];
+    end else begin : g_own
+      assign hash_index[s] = pair[data_group];
+      assign hash_fp[s] = data_bucket[s*FP_W+:FP_W];
+    end
+
+    wt_cuckoo_alt #(
+        .CFG(CFG)
+    ) u_alt (
+        .index(hash_index[s]),
+        .fp   (hash_fp[s]),
+        .alt  (data_alt[s])
+    );
   end
+
+  assign drain_base = drain_index & ~GROUP_BIT;
+  assign drain_alt = data_alt[0];
 
   // Peeks take only banks that nobody else uses this cycle and hold no scoreboard entry. Their
   // data steers the victim choice and nothing else, so a stale peek costs a step and never a slot.
+  // The first resident on a bank takes it. The address is driven to both groups and matters
+  // only where the valid is set.
+  assign peek_group = !source_group;
+  assign peek_go = (state == CH_PEEK) && !kill;
+
   always_comb begin
-    peek_valid = '0;
-    peek_addr  = '0;
-    peek_issue = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      bank_free[b] = !lookup_busy[peek_group][b]
+          && !(other_rd_valid[peek_group] && (other_rd_bank[peek_group] == BANK_SEL_W'(b)))
+          && !(other_wr_valid && (other_wr_group == peek_group)
+          && (other_wr_bank == BANK_SEL_W'(b)));
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        slot_on_bank[b][s] = (slot_alt[s][BANK_SEL_W-1:0] == BANK_SEL_W'(b));
+      end
+    end
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      logic [BANK_SEL_W-1:0] bank;
-      logic free;
-      bank = slot_alt[s][BANK_SEL_W-1:0];
-      free = !lookup_busy[!source_group][bank]
-          && !(other_rd_valid[!source_group] && (other_rd_bank[!source_group] == bank))
-          && !(other_wr_valid && (other_wr_group == !source_group) && (other_wr_bank == bank))
-          && !peek_valid[!source_group][bank];
-      if ((state == CH_PEEK) && !kill && free) begin
-        peek_issue[s] = 1'b1;
-        peek_valid[!source_group][bank] = 1'b1;
-        peek_addr[!source_group][bank] = WORD_AW'(slot_alt[s] >> 4);
+      first_on_bank[s] = 1'b1;
+      for (int unsigned t = 0; t < s; t++) begin
+        if (slot_alt[t][BANK_SEL_W-1:0] == slot_alt[s][BANK_SEL_W-1:0]) first_on_bank[s] = 1'b0;
+      end
+      peek_issue[s] = peek_go && first_on_bank[s] && bank_free[slot_alt[s][BANK_SEL_W-1:0]];
+    end
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      logic [WORD_AW-1:0] addr;
+      addr = '0;
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        if (slot_on_bank[b][s] && first_on_bank[s]) addr = addr | WORD_AW'(slot_alt[s] >> 4);
+      end
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        peek_valid[g][b] = peek_go && (peek_group == 1'(g)) && bank_free[b]
+            && (slot_on_bank[b] != '0);
+        peek_addr[g][b] = addr;
       end
     end
   end
@@ -346,15 +394,16 @@ module wt_cuckoo_chain #(
     end
   end
 
-  // word written back, one slot changed
+  // Word written back with one slot changed. It is built at the write from the held words and
+  // the moving fingerprint, none of which change between the decision and the commit.
   always_comb begin
     logic [BUCKET_W-1:0] new_bucket;
-    new_bucket = bucket[next_group];
+    new_bucket = bucket[action_group];
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      if (SLOT_SEL_W'(s) == next_slot) new_bucket[s*FP_W+:FP_W] = moving_fp;
+      if (SLOT_SEL_W'(s) == action_slot) new_bucket[s*FP_W+:FP_W] = moving_fp;
     end
-    next_word = pair[next_group][3] ? {new_bucket, word[next_group][BUCKET_W-1:0]}
-        : {word[next_group][WORD_W-1:BUCKET_W], new_bucket};
+    wr_data = pair[action_group][3] ? {new_bucket, word[action_group][BUCKET_W-1:0]}
+        : {word[action_group][WORD_W-1:BUCKET_W], new_bucket};
   end
 
   always_ff @(posedge clk) begin
@@ -363,7 +412,6 @@ module wt_cuckoo_chain #(
       action_slot <= next_slot;
       action_evicted <= slot[next_group][next_slot];
       action_next_target <= slot_alt[next_slot];
-      action_word <= next_word;
     end
     if (state == CH_DATA) begin
       word <= rd_word;
@@ -379,6 +427,7 @@ module wt_cuckoo_chain #(
   assign victim_load_fp = action_evicted;
   assign place = commit && (action == DO_PLACE) && !draining;
   assign park = commit && (action == DO_PARK);
+  assign park_index = pair[0] | (target_group ? '0 : GROUP_BIT);
   assign drain_place = commit && (action == DO_PLACE) && draining;
   assign drain_start = commit && (action == DO_SWAP) && draining;
 
@@ -420,20 +469,16 @@ module wt_cuckoo_chain #(
             drained <= 1'b1;
             drain_sel <= drain_pick;
             drain_pointer <= drain_pick + SEL_W'(1'b1);
-            drain_index <= stash_index[drain_pick];
-            drain_fp <= stash_fp[drain_pick];
+            drain_index <= pick_index;
+            drain_fp <= pick_fp;
             steps <= '0;
             placed_valid <= '0;
           end
         end
         CH_PAIR: begin
-          state <= abort ? CH_IDLE : CH_ISSUE;
-          pair[0] <= drain_index[IW-1] ? wt_synp_pkg::wt_alt_index(
-              drain_index, drain_fp, IW
-          ) : drain_index;
-          pair[1] <= drain_index[IW-1] ? drain_index : wt_synp_pkg::wt_alt_index(
-              drain_index, drain_fp, IW
-          );
+          state   <= abort ? CH_IDLE : CH_ISSUE;
+          pair[0] <= drain_base;
+          pair[1] <= drain_alt;
         end
         CH_ISSUE: begin
           if (abort) state <= CH_IDLE;

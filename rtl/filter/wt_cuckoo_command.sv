@@ -88,6 +88,7 @@ module wt_cuckoo_command #(
   localparam int unsigned IW = CFG.index_w;
   localparam int unsigned BUCKET_W = wt_synp_pkg::BUCKET_W;
   localparam logic [INDEX_W-1:0] INDEX_MASK = INDEX_W'((1 << IW) - 1);
+  localparam logic [INDEX_W-1:0] GROUP_BIT = INDEX_W'(1) << (IW - 1);
   localparam logic [15:0] LFSR_TAPS = 16'hB400;
   localparam logic [15:0] LFSR_SEED = 16'hACE1;
 
@@ -123,7 +124,9 @@ module wt_cuckoo_command #(
   logic is_delete;
   logic is_bad;
   logic [INDEX_W-1:0] current_index;
-  logic [INDEX_W-1:0] current_alt;
+  logic [INDEX_W-1:0] hash_index;
+  logic [FP_W-1:0] hash_fp;
+  logic [INDEX_W-1:0] hash_alt;
   logic [GROUPS-1:0][INDEX_W-1:0] pair;
   logic [GROUPS-1:0][WORD_W-1:0] word;
 
@@ -144,12 +147,10 @@ module wt_cuckoo_command #(
   action_e next_action;
   logic next_group;
   logic [SLOT_SEL_W-1:0] next_slot;
-  logic [WORD_W-1:0] next_word;
 
   action_e action;
   logic action_group;
   logic [SLOT_SEL_W-1:0] action_slot;
-  logic [WORD_W-1:0] action_word;
   logic [SEL_W-1:0] action_entry;
   logic [FP_W-1:0] action_victim_fp;
   logic [INDEX_W-1:0] action_target;
@@ -165,7 +166,19 @@ module wt_cuckoo_command #(
   assign is_bad = current.bad || (current.opcode > wt_synp_pkg::OP_FLUSH)
       || ((is_insert || is_delete) && (current.fp == '0));
   assign current_index = current.index & INDEX_MASK;
-  assign current_alt = wt_synp_pkg::wt_alt_index(current_index, current.fp, IW);
+
+  // One hash serves the pair of the command and the target of a displaced fingerprint, because
+  // they are needed in different states.
+  assign hash_index = (state == CMD_DECIDE) ? pair[displace_group] : current_index;
+  assign hash_fp = (state == CMD_DECIDE) ? displaced_fp : current.fp;
+
+  wt_cuckoo_alt #(
+      .CFG(CFG)
+  ) u_alt (
+      .index(hash_index),
+      .fp   (hash_fp),
+      .alt  (hash_alt)
+  );
 
   // bank ports
   for (genvar g = 0; g < GROUPS; g++) begin : g_port
@@ -190,7 +203,6 @@ module wt_cuckoo_command #(
   assign wr_group = action_group;
   assign wr_bank = pair[action_group][BANK_SEL_W-1:0];
   assign wr_addr = WORD_AW'(pair[action_group] >> 4);
-  assign wr_data = action_word;
   assign commit_go = !writes_bank || (!lookup_busy[wr_group][wr_bank]
       && !(chain_rd_valid[wr_group] && (chain_rd_bank[wr_group] == wr_bank)));
   assign commit = (state == CMD_COMMIT) && commit_go;
@@ -250,7 +262,7 @@ module wt_cuckoo_command #(
     stash_sel = '0;
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       stash_match[e] = stash_used[e] && (stash_fp[e] == current.fp)
-          && ((stash_index[e] == pair[0]) || (stash_index[e] == pair[1]));
+          && ((stash_index[e] & ~GROUP_BIT) == pair[0]);
     end
     for (int unsigned e = ENTRIES; e > 0; e--) begin
       if (stash_match[e-1]) stash_sel = SEL_W'(e - 1);
@@ -258,7 +270,7 @@ module wt_cuckoo_command #(
   end
 
   assign victim_match = victim_valid && (victim_fp == current.fp)
-      && ((victim_index == pair[0]) || (victim_index == pair[1]));
+      && (victim_index == pair[victim_index[IW-1]]);
   assign displace_group = lfsr[2];
   assign displace_slot = lfsr[SLOT_SEL_W-1:0];
   assign displaced_fp = slot[displace_group][displace_slot];
@@ -300,15 +312,16 @@ module wt_cuckoo_command #(
     end
   end
 
-  // word written back, one slot changed
+  // Word written back with one slot changed. It is built from the held words at the write,
+  // which stay put from the decision on.
   always_comb begin
     logic [BUCKET_W-1:0] new_bucket;
-    new_bucket = bucket[next_group];
+    new_bucket = bucket[action_group];
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      if (SLOT_SEL_W'(s) == next_slot) new_bucket[s*FP_W+:FP_W] = is_insert ? current.fp : '0;
+      if (SLOT_SEL_W'(s) == action_slot) new_bucket[s*FP_W+:FP_W] = is_insert ? current.fp : '0;
     end
-    next_word = pair[next_group][3] ? {new_bucket, word[next_group][BUCKET_W-1:0]}
-        : {word[next_group][WORD_W-1:BUCKET_W], new_bucket};
+    wr_data = pair[action_group][3] ? {new_bucket, word[action_group][BUCKET_W-1:0]}
+        : {word[action_group][WORD_W-1:BUCKET_W], new_bucket};
   end
 
   always_ff @(posedge clk) begin
@@ -318,8 +331,7 @@ module wt_cuckoo_command #(
       action_slot <= next_slot;
       action_entry <= stash_sel;
       action_victim_fp <= displaced_fp;
-      action_target <= wt_synp_pkg::wt_alt_index(pair[displace_group], displaced_fp, IW);
-      action_word <= next_word;
+      action_target <= hash_alt;
     end
   end
 
@@ -327,8 +339,8 @@ module wt_cuckoo_command #(
   always_ff @(posedge clk) begin
     if (cmd_valid && cmd_ready) current <= cmd;
     if (state == CMD_PAIR) begin
-      pair[0] <= current_index[IW-1] ? current_alt : current_index;
-      pair[1] <= current_index[IW-1] ? current_index : current_alt;
+      pair[0] <= current_index[IW-1] ? hash_alt : current_index;
+      pair[1] <= current_index[IW-1] ? current_index : hash_alt;
     end
     if (state == CMD_DATA) word <= rd_word;
   end

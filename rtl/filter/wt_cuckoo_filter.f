@@ -1,3 +1,4 @@
+rtl/filter/wt_cuckoo_alt.sv
 rtl/filter/wt_cuckoo_banks.sv
 rtl/filter/wt_cuckoo_lookup.sv
 rtl/filter/wt_cuckoo_stash.sv

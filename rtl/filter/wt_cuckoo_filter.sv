@@ -59,7 +59,7 @@ module wt_cuckoo_filter #(
   logic [GROUPS-1:0] maint_rd_valid;
   logic [GROUPS-1:0][BANK_SEL_W-1:0] maint_rd_bank;
   logic [GROUPS-1:0][WORD_AW-1:0] maint_rd_addr;
-  logic [GROUPS-1:0][BANK_SEL_W-1:0] maint_rd_bank_q;
+  logic [GROUPS-1:0][BANKS-1:0] maint_rd_select;
   logic [GROUPS-1:0][WORD_W-1:0] maint_rd_word;
   logic maint_wr_valid;
   logic maint_wr_group;
@@ -125,6 +125,7 @@ module wt_cuckoo_filter #(
   logic [FP_W-1:0] chain_victim_fp;
   logic chain_place;
   logic chain_park;
+  logic [INDEX_W-1:0] chain_park_index;
   logic chain_drain_place;
   logic chain_drain_start;
   logic [SEL_W-1:0] chain_drain_sel;
@@ -195,17 +196,24 @@ module wt_cuckoo_filter #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      maint_rd_bank_q <= '0;
+      for (int unsigned g = 0; g < GROUPS; g++) maint_rd_select[g] <= BANKS'(1'b1);
     end else begin
       for (int unsigned g = 0; g < GROUPS; g++) begin
-        if (maint_rd_valid[g]) maint_rd_bank_q[g] <= maint_rd_bank[g];
+        if (maint_rd_valid[g]) maint_rd_select[g] <= BANKS'(1'b1) << maint_rd_bank[g];
       end
     end
   end
 
+  // The bank of a maintenance read is kept one-hot, which makes the word select an AND-OR
+  // and about half the size of an indexed mux.
   always_comb begin
-    for (int unsigned g = 0; g < GROUPS; g++)
-    maint_rd_word[g] = bank_rd_data[g][maint_rd_bank_q[g]];
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      maint_rd_word[g] = '0;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        maint_rd_word[g] = maint_rd_word[g]
+            | ({WORD_W{maint_rd_select[g][b]}} & bank_rd_data[g][b]);
+      end
+    end
   end
 
   wt_cuckoo_banks #(
@@ -351,6 +359,7 @@ module wt_cuckoo_filter #(
       .victim_load_fp    (chain_victim_fp),
       .place             (chain_place),
       .park              (chain_park),
+      .park_index        (chain_park_index),
       .drain_place       (chain_drain_place),
       .drain_start       (chain_drain_start),
       .drain_sel         (chain_drain_sel),
@@ -386,6 +395,7 @@ module wt_cuckoo_filter #(
       .chain_victim_fp   (chain_victim_fp),
       .chain_place       (chain_place),
       .chain_park        (chain_park),
+      .chain_park_index  (chain_park_index),
       .chain_drain_place (chain_drain_place),
       .chain_drain_start (chain_drain_start),
       .chain_drain_sel   (chain_drain_sel),

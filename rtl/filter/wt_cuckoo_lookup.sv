@@ -39,6 +39,7 @@ module wt_cuckoo_lookup #(
   localparam int unsigned IW = CFG.index_w;
   localparam int unsigned TAIL = wt_synp_pkg::L_LOOKUP - 4;
   localparam logic [INDEX_W-1:0] INDEX_MASK = INDEX_W'((1 << IW) - 1);
+  localparam logic [INDEX_W-1:0] GROUP_BIT = INDEX_W'(1) << (IW - 1);
 
   // request register
   logic req_valid;
@@ -55,7 +56,7 @@ module wt_cuckoo_lookup #(
   logic victim_match;
   logic read_repeat;
   logic last_read;
-  logic [GROUPS-1:0][INDEX_W-1:0] last_pair;
+  logic [INDEX_W-1:0] last_pair;
   logic [FP_W-1:0] last_fp;
 
   // word stage
@@ -64,16 +65,16 @@ module wt_cuckoo_lookup #(
   logic word_trusted;
   logic word_side_hit;
   logic [FP_W-1:0] word_fp;
-  logic [GROUPS-1:0][BANK_SEL_W-1:0] word_bank;
-  logic [GROUPS-1:0] word_half;
+  logic [GROUPS-1:0][BANKS-1:0][1:0] word_select;
+
+  logic [GROUPS-1:0][BUCKET_W-1:0] word_bucket;
+  logic word_slot_hit;
 
   // compare stage
   logic cmp_valid;
   logic cmp_repeat;
   logic cmp_trusted;
   logic cmp_side_hit;
-  logic [FP_W-1:0] cmp_fp;
-  logic [GROUPS-1:0][BUCKET_W-1:0] cmp_bucket;
   logic slot_hit;
 
   // answer delay
@@ -91,7 +92,14 @@ module wt_cuckoo_lookup #(
   end
 
   // bucket pair, ordered by group
-  assign req_alt = wt_synp_pkg::wt_alt_index(req_index, req_fp, IW);
+  wt_cuckoo_alt #(
+      .CFG(CFG)
+  ) u_alt (
+      .index(req_index),
+      .fp   (req_fp),
+      .alt  (req_alt)
+  );
+
   assign req_index_group = req_index[IW-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,8 +115,10 @@ module wt_cuckoo_lookup #(
 
   // A lookup equal to the one just before it skips its bank reads and takes that answer, whose
   // sample point still follows its own request. A single flow at line rate then holds its two
-  // banks only every other cycle, and maintenance and the flush sweep get through.
-  assign read_repeat = read_valid && last_read && (read_pair == last_pair) && (read_fp == last_fp);
+  // banks only every other cycle, and maintenance and the flush sweep get through. The group 1
+  // bucket follows from the group 0 bucket and the fingerprint, so we compare only those two.
+  assign read_repeat = read_valid && last_read && (read_pair[0] == last_pair)
+      && (read_fp == last_fp);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) last_read <= 1'b0;
@@ -116,7 +126,7 @@ module wt_cuckoo_lookup #(
   end
 
   always_ff @(posedge clk) begin
-    last_pair <= read_pair;
+    last_pair <= read_pair[0];
     last_fp   <= read_fp;
   end
 
@@ -126,16 +136,17 @@ module wt_cuckoo_lookup #(
     assign rd_addr[g]  = WORD_AW'(read_pair[g] >> 4);
   end
 
-  // stash and victim are compared in the cycle of the bank reads
+  // Stash and victim are compared in the cycle of the bank reads. A stash entry holds its group 0
+  // bucket, and the victim index can only equal the pair member of its own group.
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       stash_match[e] = stash_used[e] && (stash_fp[e] == read_fp)
-          && ((stash_index[e] == read_pair[0]) || (stash_index[e] == read_pair[1]));
+          && ((stash_index[e] & ~GROUP_BIT) == read_pair[0]);
     end
   end
 
   assign victim_match = victim_valid && (victim_fp == read_fp)
-      && ((victim_index == read_pair[0]) || (victim_index == read_pair[1]));
+      && (victim_index == read_pair[victim_index[IW-1]]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) word_valid <= 1'b0;
@@ -149,12 +160,32 @@ module wt_cuckoo_lookup #(
     word_side_hit <= (stash_match != '0) || victim_match;
     word_fp <= read_fp;
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      word_bank[g] <= read_pair[g][BANK_SEL_W-1:0];
-      word_half[g] <= read_pair[g][3];
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        for (int unsigned h = 0; h < 2; h++) begin
+          word_select[g][b][h] <= (read_pair[g][BANK_SEL_W-1:0] == BANK_SEL_W'(b))
+              && (read_pair[g][3] == 1'(h));
+        end
+      end
     end
   end
 
-  // bucket select
+  // bucket select and slot compare
+  always_comb begin
+    word_slot_hit = 1'b0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      word_bucket[g] = '0;
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        for (int unsigned h = 0; h < 2; h++) begin
+          word_bucket[g] = word_bucket[g]
+              | ({BUCKET_W{word_select[g][b][h]}} & rd_data[g][b][h*BUCKET_W+:BUCKET_W]);
+        end
+      end
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        if (word_bucket[g][s*FP_W+:FP_W] == word_fp) word_slot_hit = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) cmp_valid <= 1'b0;
     else cmp_valid <= word_valid;
@@ -164,21 +195,7 @@ module wt_cuckoo_lookup #(
     cmp_repeat <= word_repeat;
     cmp_trusted <= word_trusted;
     cmp_side_hit <= word_side_hit;
-    cmp_fp <= word_fp;
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      cmp_bucket[g] <= word_half[g] ? rd_data[g][word_bank[g]][WORD_W-1:BUCKET_W]
-          : rd_data[g][word_bank[g]][BUCKET_W-1:0];
-    end
-  end
-
-  // slot compare
-  always_comb begin
-    slot_hit = 1'b0;
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      for (int unsigned s = 0; s < SLOTS; s++) begin
-        if (cmp_bucket[g][s*FP_W+:FP_W] == cmp_fp) slot_hit = 1'b1;
-      end
-    end
+    slot_hit <= word_slot_hit;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -22,6 +22,7 @@ module wt_cuckoo_stash #(
     input  logic [   FP_W-1:0]              chain_victim_fp,
     input  logic                            chain_place,
     input  logic                            chain_park,
+    input  logic [INDEX_W-1:0]              chain_park_index,
     input  logic                            chain_drain_place,
     input  logic                            chain_drain_start,
     input  logic [  SEL_W-1:0]              chain_drain_sel,
@@ -35,6 +36,8 @@ module wt_cuckoo_stash #(
     output logic [INDEX_W-1:0]              victim_index,
     output logic [   FP_W-1:0]              victim_fp
 );
+
+  localparam int unsigned IW = CFG.index_w;
 
   logic [ENTRIES-1:0] free_mask;
   logic [SEL_W-1:0] free_sel;
@@ -104,11 +107,13 @@ module wt_cuckoo_stash #(
     end
   end
 
-  // entry contents, written only when a victim parks
+  // Entry contents, written only when a victim parks. An entry holds the group 0 bucket of its
+  // pair with the group bit of its own bucket in place of the zero there, so a lookup compares
+  // one bucket and a drain still knows where the fingerprint sat.
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       if (chain_park && reserved[e]) begin
-        entry_index[e] <= victim_index;
+        entry_index[e] <= chain_park_index;
         entry_fp[e] <= victim_fp;
       end
     end
@@ -135,6 +140,10 @@ module wt_cuckoo_stash #(
   a_drain_source_used :
   assert property (@(posedge clk) disable iff (!rst_n)
       chain_drain_place || chain_drain_start |-> used[chain_drain_sel]);
+  a_park_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chain_park |-> (chain_park_index[IW-1] == victim_index[IW-1])
+      && (victim_index[IW-1] || (chain_park_index == victim_index)));
   a_remove_used :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_entry_remove |-> used[cmd_entry_sel]);
 
