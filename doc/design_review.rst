@@ -5,8 +5,9 @@ The plan was reviewed before design work by reading it against the
 requirements and working concrete cases through it. A second reading of the
 plan later found five more cases. Each row below is a fault that was shown
 with a failing case, the fix that the specification now carries, and the
-test or run that covers it. Test names are those of ``make test`` (top-level
-tests ``top_*``, filter unit tests ``filter_*``) and of ``make synth``.
+test or run that covers it. Test names are those of ``make test``
+(top-level tests ``top_*``, filter unit tests ``filter_*``), the formal jobs
+of ``make formal``, and ``make synth``.
 
 First review
 ------------
@@ -36,14 +37,14 @@ First review
      - high
      - 32-entry pending table written by a TAGGED frame, compared at the
        verdict with a same-cycle bypass.
-     - ``top_pending_segments``
+     - ``top_pending``
    * - 3
      - A threshold entry engaged while the host's own stack had handshakes
        open, and their ACKs were dropped.
      - medium
      - Programmable grace period after engaging, forwarding misses as
        GRACE.
-     - ``top_threshold`` with and without grace.
+     - ``top_threshold`` and ``top_threshold_grace``.
    * - 4
      - A flush overlapped later inserts and a running chain, so an early
        insert was swept away and a chain wrote a stale victim after the
@@ -51,14 +52,16 @@ First review
      - high
      - A flush is a barrier that ends the chain, drains steps in flight,
        clears everything and only then completes.
-     - ``filter_flush_chain``, ``filter_insert_after_flush``
+     - ``filter_flush_chain_small`` and ``filter_flush_chain_mid`` (flush
+       0 to 9 cycles into a chain, inserts right behind it).
    * - 5
      - An MSS table commit between a SYN-ACK and its ACK decoded the ACK's
        MSS index with the new table.
      - medium
      - The MSS table is shadowed and versioned with the cookie key at the
        epoch rollover.
-     - ``top_key_commit``
+     - ``top_epoch`` (key and MSS commit in mid-traffic, SYN-ACK before the
+       rollover, ACK after it, and an ACK two epochs late).
    * - 6
      - A flow-key commit in mid-traffic changed every digest, so cookies in
        flight failed and every stored flow missed.
@@ -66,7 +69,7 @@ First review
      - The commit is refused with SLVERR while any entry or the default is
        in a proxy mode, and an accepted one places a flush in the command
        order.
-     - ``top_flow_key_commit``
+     - ``top_flow_key``
    * - 7
      - An insert that found both buckets full during a chain held its
        scoreboard entries while the chain needed the same word, so both
@@ -74,8 +77,9 @@ First review
      - high
      - The waiting insert releases its entries and data and reads again
        when the chain ends.
-     - ``filter_chain_through_waiting_insert`` with the cycle watchdog.
-       The formal progress property is not written yet.
+     - ``filter_chain_wait_small`` and ``filter_chain_wait_mid`` with the
+       cycle watchdog, and the formal job ``cuckoo_progress`` (bounded, depth
+       70, reduced filter).
    * - 8
      - A frame one beat over the host FIFO's admission size lost its TLAST
        beat, merging it with the next frame.
@@ -90,14 +94,15 @@ First review
      - Each input finds a frame boundary after reset. A beat in the first
        cycle after reset never starts a MAC RX frame, and Host TX discards
        up to its first TLAST.
-     - ``top_reset_midframe``
+     - ``top_reset``
    * - 10
      - The cell count recomputed without ABC came to about 159,000 against
        150,000.
      - high
      - Start-chain option parser and parse records in RAM beside the delay
        line.
-     - ``make synth`` cell count per unit.
+     - ``make synth`` cell count per unit. Still over the limit, see the
+       README.
    * - 11
      - At 95% occupancy an all-insert mix at 5 million commands a second
        starved drains when a relocation step took 8 to 10 cycles, so the
@@ -106,15 +111,17 @@ First review
      - A relocation step takes at most 4 cycles, and drains go ahead of
        waiting commands from 8 stash entries on (except a waiting insert,
        second review case 1).
-     - ``filter_measure_churn`` and ``top_measure_flood``.
+     - ``filter_full_95``, ``filter_full_insert_only`` and
+       ``top_measure_flood``. Steps take 4 cycles when no lookup or command
+       holds their bank, 4.3 on average, so the 4-cycle figure holds only
+       for unstalled steps.
    * - 12
      - A line-rate SYN flood with host TX backlogged got half the transmit
        frames, and queue drops were counted as receive drops.
      - medium
      - Weighted round-robin with the builder's weight in a register and no
        lost cycle, queue drops counted as transmit drops.
-     - ``top_syn_flood`` with a ready sink and with backpressure and host
-       TX.
+     - ``top_synflood_ready`` and ``top_synflood_backpressure``.
    * - 13
      - Buckets of 48 bits in tile pairs installed 20.5 bits of SRAM per
        connection, so the 13-bit figure held only by counting stored bits.
@@ -122,8 +129,8 @@ First review
      - The specification counts stored state bits and says so. Two buckets
        share a 96-bit word in three tiles, and installed bits are reported
        beside the stored ones.
-     - ``top_state_bits`` computes the figure from the configuration, and
-       ``make synth`` reports the tiles.
+     - ``budget_state_bits`` computes the figure from the configuration,
+       and ``make synth`` reports the 48 tiles.
 
 Second review
 -------------
@@ -145,14 +152,16 @@ Second review
      - high
      - When a chain ends with an insert waiting, the insert gets the next
        chain, and no drain starts until it has completed.
-     - ``filter_drain_vs_waiting_insert`` with the cycle watchdog.
+     - ``filter_drain_wait_*`` and ``filter_delete_drain_*`` with the
+       cycle watchdog.
    * - S2
      - While an insert of flow F waited for a chain, a later delete of F
        ran ahead of it, found nothing and completed not found. The insert
        then stored F for good.
      - high
      - No later command executes while an insert waits for the chain.
-     - ``filter_delete_behind_waiting_insert``
+     - ``filter_chain_wait_*`` (half its rounds delete the waiting flow
+       right behind its insert).
    * - S3
      - A client reconnecting from the same port while its old connection
        was still in the filter had its valid-cookie ACK classed HIT, and
@@ -170,7 +179,7 @@ Second review
      - medium
      - The idle column keeps HIT, PENDING and TAGGED, with a pending entry
        for a TAGGED frame.
-     - ``top_threshold`` (ACK after disengaging).
+     - ``top_threshold`` and ``top_threshold_grace``.
    * - S5
      - A data segment read the filter just before its flow's insert wrote
        the fingerprint, and reached the verdict after the insert had
@@ -178,4 +187,4 @@ Second review
      - medium
      - The pending entry is cleared 32 cycles after the insert's write,
        longer than the 20 cycles from filter read to verdict.
-     - ``top_insert_window``
+     - ``top_insert_race``
