@@ -143,7 +143,8 @@ Forwarding latency
 
 A beat accepted on MAC RX in cycle *k* appears on Host RX in cycle
 *k* + D, where D = 64, whenever ``host_rx_tready`` has been high since the
-frame's first beat reached the host FIFO. D is the same for every beat and
+frame's first beat reached the host FIFO and the FIFO held no earlier beat
+then. A backlog adds its own drain time. D is the same for every beat and
 every frame length. ``make test`` measures it in the latency test.
 
 Frame boundaries on MAC RX
@@ -345,7 +346,8 @@ report policy index 31.
        not, the entry is *idle*.
 
 Each entry and the default have a rate meter that counts matching TCP
-frames with SYN set and ACK, RST and FIN clear, that are not exceptions.
+frames with SYN set and ACK, RST and FIN clear, that are not exceptions,
+malformed ones included, whatever the entry's mode.
 The rate window is ``RATE_WINDOW`` cycles, common to all meters. An entry
 engages in the cycle its count in the current window exceeds its
 ``RATE_HIGH``, and at the end of a window whose count is at or below its
@@ -504,8 +506,9 @@ Host metadata
      - class
      - 0 PASS, 1 EXCEPTION, 2 HIT, 3 PENDING, 4 TAGGED, 5 GRACE, 6 MONITOR.
 
-Digest, index, fingerprint, mss and option_field are meaningful for TCP
-frames that are not exceptions, and their value is not specified otherwise.
+Digest, index and fingerprint are meaningful for TCP frames that are not
+exceptions, and mss and option_field for frames whose cookie is checked
+(ACK set, SYN and RST clear). Their value is not specified otherwise.
 Drop reasons are 1 exception SYN, 2 malformed, 3 SYN flags, 4 no cookie.
 
 Host output FIFO
@@ -539,7 +542,8 @@ The SYN-ACK is the SYN rewritten in place and cut after its TCP header:
 * Options in place: the MSS value becomes ``ADV_MSS``, the window-scale
   shift becomes ``ADV_WSCALE``, SACK-permitted is kept, TSval becomes the
   timestamp counter and TSecr the client's TSval. Bytes of unknown options
-  become NOP (1). NOP, EOL and the bytes after EOL are kept, so a client that pads with
+  become NOP (1). Only the first copy of a known option is rewritten, and a
+  second copy is left as it is. NOP, EOL and the bytes after EOL are kept, so a client that pads with
 nonzero bytes after EOL gets them back.
 * The TCP checksum is correct for the new segment.
 * A frame shorter than 60 bytes is padded with zero bytes to 60.
@@ -1072,8 +1076,9 @@ Reset
        without TLAST.
    * - Host TX
      - ``tready`` is low in reset. After reset the input accepts and
-       discards beats up to and including its first TLAST, and a frame
-       starting in the first cycle after reset is discarded in this way.
+       discards beats up to and including its first TLAST, even when the
+       host was idle at reset release, so the first frame after every reset
+       is discarded.
    * - MAC TX
      - ``tvalid`` goes low at reset. A frame open at that moment is cut
        without TLAST.
