@@ -64,7 +64,7 @@ the next option would start if one started there, and a stage only settles
 which of its positions really start an option and notes where MSS, window
 scale and timestamp begin. The option bytes wait in a delay RAM meanwhile,
 and the values are read from them at those positions in the last cycle. The
-header record also waits in a delay RAM, sized to map to a macro. The
+header record waits four cycles in a short delay pipe. The
 checksum unit sums each beat as 32 masked 16-bit words on the frame's own
 alignment and accumulates them per frame. Frame status leaves 6 cycles after
 TLAST.
