@@ -98,8 +98,26 @@ revision. `make synth` figures are before placement at the slow corner.
 | Insert failures at 95%, fill and churn at the command rate | at most 1 in 10,000 | 0 of 249,037 (fill), 0 of 1,177 (churn), 0 of 2,353 (inserts only above 95%) | `make test` (`filter_full_95`, `filter_full_insert_only`) |
 | Insert failures, back-to-back fill to 95% | at most 1 in 10,000 | 839 of 249,037 (known issue) | `make test` (`top_measure_fill_fp`) |
 | Stored state per connection at 95% | at most 13 bits | 12.64 bits (installed tile bits 15.40) | `make test` (`budget_state_bits`) |
-| Standard cells excluding macros | under 150,000 | CELLS_FIGURE | `make synth` |
-| Worst setup slack on data pins, slow corner | not negative | SLACK_FIGURE | `make synth` |
+| Standard cells excluding macros | under 150,000 | 225,239 (over, known issue) | `make synth` |
+| Worst setup slack on data pins, slow corner, before placement | not negative | +245 ps | `make synth` |
+
+Cells per unit from the same `make synth` run, with the plan's budgets:
+
+| Unit | Cells | Plan budget |
+|---|---|---|
+| Flow hasher (`wt_flow_hash`) | 39,069 | 43,000 |
+| Cookie engine (`wt_cookie`) | 22,572 | 24,000 |
+| Registers, epoch, policy, meters, counters (`wt_ctrl`) | 62,484 | 15,000 |
+| Parser and realigner (`wt_rx_parser`) | 33,641 | 20,000 |
+| Cuckoo filter logic (`wt_cuckoo_filter`) | 21,221 | 14,000 |
+| SYN-ACK builder and queue (`wt_synack`) | 14,790 | 12,000 |
+| Verdict, pending table, delay line (`wt_verdict`) | 15,960 | 10,000 with the host unit |
+| Host FIFO and commands (`wt_host_if`) | 10,091 | |
+| TX arbiter (`wt_tx_arbiter`) | 5,399 | 3,000 |
+| Total | 225,239 | under 150,000 |
+
+The RAMs map to 48 fakeram7_2048x39 tiles for the filter banks, 24
+fakeregfile_128x64 and 43 fakeregfile_64x64.
 
 Relocation work is not visible at the ports. Under the flood, insert
 completions took 8.6 cycles on average and 22 at most (`top_measure_flood`).
@@ -115,7 +133,7 @@ unit rows run in CI; the others have not been run yet.
 
 | Item | Reason |
 |---|---|
-| Cell count over 150,000 | Two synthesis runs after area rework still miss: CELLS_FIGURE. The register unit alone is about 62,000 cells, most of it the staged and active policy tables and rate meters in flops, which the one-cycle commit and the specification's 32-bit thresholds keep. It needs a re-plan of that unit or a change of the register specification. |
+| Cell count over 150,000 | The first run gave 251,896 cells, and two runs after area rework gave 235,717 and 225,239. The register unit alone is about 62,000 cells, most of it the staged and active policy tables and rate meters in flops, which the one-cycle commit and the specification's 32-bit thresholds keep. It needs a re-plan of that unit or a change of the register specification. |
 | `top_measure_fill_fp` fails | A back-to-back fill (one insert about every 7 cycles, 12 times the specified command rate) fails 839 inserts between 94.5% and 95% occupancy, because no drain may pass a waiting insert. Paced at the specified rate the same occupancy gives no failure. Two attempts (5,679, then 839 failures). |
 | Relocation step over 4 cycles | A step takes 4 cycles when no lookup or command holds its bank, more when one does. The plan's 4-cycle figure holds only for unstalled steps. |
 | Maintenance starvation | Lookups have absolute priority, so two flows alternating on one bank every cycle can hold off maintenance on that bank indefinitely. The keyed hash makes this hard to aim for, but it is not bounded. |
