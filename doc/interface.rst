@@ -179,20 +179,43 @@ Ethernet with zero, one or two VLAN tags (TPID 0x8100 or 0x88A8), then IPv4
    * - IPv4, protocol 6, IHL above 5, or MF set, or fragment offset nonzero
      - Exception. IPv4 options set ``exc_ip4_options``, a fragment sets
        ``exc_fragment``.
-   * - IPv6, next header 0, 43, 44, 50, 51, 60, 135, 139, 140, 253 or 254
-     - Exception with ``exc_ip6_ext``. The chain is not walked.
+   * - IPv6 with extension headers, walked as below, ending in next header 6
+     - Exception with ``exc_ip6_ext``. A fragment header also sets
+       ``exc_fragment``.
+   * - IPv6 with an extension header that cannot be walked
+     - Exception with ``exc_ip6_ext``, possibly a SYN.
    * - Any other IPv4 protocol or IPv6 next header
      - Not TCP.
    * - IPv4 with IHL below 5 or version field not 4 (IPv6: not 6)
      - Not TCP.
 
+IPv6 extension headers are walked inside the 128-byte window. The walk
+takes up to two headers of the kinds hop-by-hop options (0), routing (43),
+destination options (60) and fragment (44). Headers 0, 43 and 60 are
+(*Hdr Ext Len* + 1) times 8 bytes long and a fragment header is 8 bytes. A
+fragment header with a nonzero offset marks a later fragment, and its next
+header decides between exception (6) and not TCP (anything else). When the
+walk ends in next header 6, the TCP header starts right after the last
+extension header. When it ends in any other next header that is not an
+extension header, the frame is not TCP. The walk fails, and the frame is an
+exception that is possibly a SYN, when it meets AH (51), ESP (50), mobility
+(135), HIP (139), shim6 (140) or the experimental values 253 and 254, when a
+third extension header follows, or when the TCP flags byte of the header
+found would lie past byte 127.
+
+For example, with no VLAN tag and one 8-byte hop-by-hop header, the TCP
+header starts at byte 62 and its flags are byte 75. Behind two VLAN tags, a
+24-byte routing header and a fragment header with offset zero, it starts at
+byte 94.
+
 A frame is *possibly a SYN* when it is an exception and either (a) it is an
-IPv4 frame with options or a first fragment (offset zero) whose TCP flags,
-read at the true TCP offset (at most byte 82), have SYN set, or (b) it has
-an IPv6 extension header. A later IPv4 fragment carries no TCP header and is
+IPv4 frame with options or a first fragment (offset zero), or an IPv6 frame
+whose walk ended in next header 6 without a later fragment, and its TCP
+flags, read at the true TCP offset, have SYN set, or (b) it is an IPv6 frame
+whose walk failed. A later IPv4 or IPv6 fragment carries no TCP header and is
 never possibly a SYN. An exception frame's ports are read at the true offset
-where they lie inside the first 128 bytes (IPv4 options, first fragments);
-otherwise they are unknown.
+where the TCP header was found (IPv4 options, first fragments, walked IPv6
+chains); otherwise they are unknown.
 
 A TCP frame is *malformed* when its data offset is below 5, when the TCP
 header (data offset times 4 bytes) runs past the frame's last byte or past
@@ -215,7 +238,7 @@ from the IP header (total length minus IHL times 4, or the IPv6 payload
 length). TKEEP bounds the sum, so Ethernet padding is never added. A frame
 shorter than its IP length fails the TCP checksum. Checksum results and the
 MAC error are known when the TLAST beat arrives, so they never change a
-verdict. They are reported in the host metadata, counted, and an answered
+verdict. They are reported in the host metadata, and an answered
 SYN with any of the three errors has its SYN-ACK discarded.
 
 Flow message and digest
@@ -337,7 +360,7 @@ report policy index 31.
      - Everything is forwarded as PASS.
    * - Monitor (1)
      - Everything is forwarded as MONITOR. The metadata reports what
-       always-proxy mode would have done, and the monitor counters count it.
+       always-proxy mode would have done.
        No state changes.
    * - Always proxy (2)
      - The proxy is engaged.
@@ -347,16 +370,38 @@ report policy index 31.
 
 Each entry and the default have a rate meter that counts matching TCP
 frames with SYN set and ACK, RST and FIN clear, that are not exceptions,
-malformed ones included, whatever the entry's mode.
-The rate window is ``RATE_WINDOW`` cycles, common to all meters. An entry
-engages in the cycle its count in the current window exceeds its
-``RATE_HIGH``, and at the end of a window whose count is at or below its
-``RATE_LOW`` it disengages. A frame sees the meter as it was before its own
-SYN is counted. When an entry engages, a grace period of ``GRACE_CYCLES``
-cycles starts for it (0 means none). Meter state belongs to the entry index
-and survives a policy commit. The host agent must insert connections that
-were established while a threshold entry was idle, or their segments are
-dropped once it engages.
+malformed ones included, whatever the entry's mode. The count is 24 bits
+wide and stops at its maximum. The rate window is ``RATE_WINDOW`` cycles,
+common to all meters. An entry engages in the cycle its count in the
+current window exceeds its ``RATE_HIGH``, and at the end of a window whose
+count is at or below its ``RATE_LOW`` it disengages. A frame sees the meter
+as it was before its own SYN is counted. A ``RATE_HIGH`` of 0xFFFFFF never
+engages.
+
+When an entry engages, a grace period starts for it and lasts until
+``GRACE_WINDOWS`` window ends have passed, so it lasts between
+``GRACE_WINDOWS`` - 1 and ``GRACE_WINDOWS`` windows (0 means no grace
+period). A window end in the cycle of engaging is not counted. For example,
+with ``RATE_WINDOW`` = 425,000 (1 ms) and ``GRACE_WINDOWS`` = 200, the
+grace period lasts 199 to 200 ms. ``GRACE_WINDOWS`` is sampled when the
+entry engages. An entry that disengages ends its grace period. Meter state
+belongs to the entry index and survives a policy commit. The host agent must
+insert connections that were established while a threshold entry was idle,
+or their segments are dropped once it engages.
+
+Policy entries are written through one staging entry (``POLICY_ADDR0`` to
+``POLICY_RATE_LOW``) and copied into the table by a ``POLICY_COMMIT`` write
+that names the entry, 0 to 15, or 16 for the default. The copy replaces the
+whole entry in one cycle, and each frame samples the whole table once, so a
+frame sees a committed entry either wholly old or wholly new. A frame whose
+policy match starts in the cycle after the commit's write response sees the
+new entry. The default entry takes only mode and thresholds from the
+staging entry. Software that changes several entries together, so that no
+frame is matched against a mix of old and new entries, commits each
+affected entry invalid first, then commits the new entries with their valid
+bits set. While an entry is invalid its frames fall to the next matching
+entry or to the default, so the default mode should suit the change. The
+active table cannot be read back, and software keeps its own copy.
 
 Classification
 ~~~~~~~~~~~~~~
@@ -519,9 +564,8 @@ its first beat only when the FIFO has room for ``MAX_FRAME_LEN`` bytes in
 whole beats. Otherwise the whole frame is dropped and counted in
 ``HOST_DROP``. An admitted frame longer than ``MAX_FRAME_LEN`` bytes is cut
 to exactly that many bytes: the beat holding the last kept byte carries
-TLAST and a ``tkeep`` ending at that byte, the metadata's cut bit is set,
-and ``HOST_CUT`` counts it. The forwarded-frame counters count admitted
-frames by class. Free space counts the FIFO's beat slots, and a beat that
+TLAST and a ``tkeep`` ending at that byte, the metadata's cut bit is set.
+``FWD_FRAMES`` counts admitted frames. Free space counts the FIFO's beat slots, and a beat that
 has been presented on Host RX still holds its slot until it is taken. A
 frame cut before its own TLAST has arrived reports zero in the three status
 bits, because its checksums are not yet known when the cut beat leaves.
@@ -769,10 +813,10 @@ zero. Keys read as zero.
      - 425,000
      - Rate window in cycles (0 counts as 1).
    * - 0x08C
-     - GRACE_CYCLES
+     - GRACE_WINDOWS
      - RW
      - 0
-     - Grace period after an entry engages.
+     - [7:0] grace period after an entry engages, in rate windows.
    * - 0x090
      - TTL
      - RW
@@ -808,64 +852,50 @@ zero. Keys read as zero.
      - POLICY_COMMIT
      - WO
      - 
-     - Any write copies the staged policy entries and default to the active
-       table in one cycle.
-   * - 0x110
-     - DEFAULT_MODE
+     - [4:0] entry index, 0 to 15, or 16 for the default. Copies the
+       staging entry into that entry in one cycle. An index above 16 is
+       refused with SLVERR.
+   * - 0x200
+     - POLICY_ADDR0
      - RW
      - 0
-     - [1:0] staged default mode.
-   * - 0x114
-     - DEFAULT_RATE_HIGH
-     - RW
-     - 0xFFFFFFFF
-     - Staged default high threshold.
-   * - 0x118
-     - DEFAULT_RATE_LOW
-     - RW
-     - 0
-     - Staged default low threshold.
-   * - 0x200 + 32n
-     - POLICY_ADDR0 (n)
-     - RW
-     - 0
-     - Address bits 127:96 of entry n (0 to 15), staged.
-   * - 0x204 + 32n
-     - POLICY_ADDR1 (n)
+     - Staging entry, address bits 127:96.
+   * - 0x204
+     - POLICY_ADDR1
      - RW
      - 0
      - Address bits 95:64.
-   * - 0x208 + 32n
-     - POLICY_ADDR2 (n)
+   * - 0x208
+     - POLICY_ADDR2
      - RW
      - 0
      - Address bits 63:32.
-   * - 0x20C + 32n
-     - POLICY_ADDR3 (n)
+   * - 0x20C
+     - POLICY_ADDR3
      - RW
      - 0
      - Address bits 31:0, the IPv4 address for IPv4 entries.
-   * - 0x210 + 32n
-     - POLICY_MATCH (n)
+   * - 0x210
+     - POLICY_MATCH
      - RW
      - 0
      - [7:0] prefix length, [8] IPv6, [9] any port, [10] valid, [31:16]
        port.
-   * - 0x214 + 32n
-     - POLICY_MODE (n)
+   * - 0x214
+     - POLICY_MODE
      - RW
      - 0
      - [1:0] mode.
-   * - 0x218 + 32n
-     - POLICY_RATE_HIGH (n)
+   * - 0x218
+     - POLICY_RATE_HIGH
      - RW
-     - 0xFFFFFFFF
-     - High threshold, SYNs per window.
-   * - 0x21C + 32n
-     - POLICY_RATE_LOW (n)
+     - 0xFFFFFF
+     - [23:0] high threshold, SYNs per window.
+   * - 0x21C
+     - POLICY_RATE_LOW
      - RW
      - 0
-     - Low threshold.
+     - [23:0] low threshold.
    * - 0x400 + 8k
      - COUNTER_LO (k)
      - RO
@@ -887,120 +917,73 @@ zero. Keys read as zero.
      - 0
      - Fingerprints held in buckets, stash and victim register.
 
-Policy entry registers and the default registers are staging copies.
-Reading them returns the staged value. A write to ``EPOCH_PRESCALE``,
+The policy registers at 0x200 to 0x21C are the one staging entry, and
+reading them returns the staged value. After reset every table entry is
+invalid with mode off, the default is off, and thresholds are the reset
+values above. A write to ``EPOCH_PRESCALE``,
 ``EPOCH_LENGTH`` or ``RATE_WINDOW`` restarts that timer in the next cycle.
-``POLICY_COMMIT`` and ``FLOW_KEY_COMMIT`` act on any write whatever its
-``wstrb``, and ``KEY_COMMIT`` acts on byte 0. A ``KEY_COMMIT`` in the cycle
+``FLOW_KEY_COMMIT`` acts on any write whatever its ``wstrb``.
+``POLICY_COMMIT`` and ``KEY_COMMIT`` act only when ``wstrb[0]`` is set and
+take their field from byte 0; with ``wstrb[0]`` low they change nothing and
+return OKAY. A ``KEY_COMMIT`` in the cycle
 of a rollover arms the next rollover. An unaligned address is unmapped.
 ``COUNTER_HI`` returns the last captured high word whatever its index.
 
 The rate meters use the active thresholds. A SYN counted in the last cycle
-of a window belongs to that window, and ``GRACE_CYCLES`` is sampled when an
-entry engages.
+of a window belongs to that window.
+
+The block keeps only the counters the host agent cannot derive from what
+it already sees. Forwarded frames carry their class, cut bit, checksum and
+monitor results in the metadata, and every command returns a completion,
+so none of those is counted again here.
 
 .. list-table:: Counters, 64 bits, cleared by reset only
    :header-rows: 1
-   :widths: 6 24 70
+   :widths: 6 22 72
 
    * - k
      - Name
-     - Counts
+     - Counts, and what the host agent uses it for
    * - 0
      - RX_FRAMES
-     - Frames accepted on MAC RX.
+     - Frames accepted on MAC RX. The base of every rate below.
    * - 1
-     - FWD_PASS
-     - Frames admitted to the host FIFO as PASS.
+     - FWD_FRAMES
+     - Frames admitted to the host FIFO, any class. Tells loss between the
+       block and the host queue from loss inside the block.
    * - 2
-     - FWD_EXCEPTION
-     - The same, EXCEPTION.
+     - HOST_DROP
+     - Frames dropped at a full host FIFO. Host RX backpressure is too
+       slow.
    * - 3
-     - FWD_HIT
-     - The same, HIT.
-   * - 4
-     - FWD_PENDING
-     - The same, PENDING.
-   * - 5
-     - FWD_TAGGED
-     - The same, TAGGED.
-   * - 6
-     - FWD_GRACE
-     - The same, GRACE.
-   * - 7
-     - FWD_MONITOR
-     - The same, MONITOR.
-   * - 8
      - SYNACK_SENT
-     - SYN-ACKs sent on MAC TX.
-   * - 9
+     - SYN-ACKs sent on MAC TX. The attack rate being answered.
+   * - 4
      - SYNACK_TX_DROP
-     - SYNs to answer that found the builder queue full.
-   * - 10
-     - DROP_EXC_SYN
-     - Exception frames dropped as possible SYNs.
-   * - 11
-     - DROP_MALFORMED
-     - Malformed TCP frames dropped.
-   * - 12
-     - DROP_SYN_FLAGS
-     - SYNs with ACK, RST or FIN dropped.
-   * - 13
-     - DROP_NO_COOKIE
-     - Non-SYN misses dropped.
-   * - 14
+     - SYNs to answer that found the builder queue full. The transmit line
+       or ``ARB_WEIGHT`` is short for the attack.
+   * - 5
      - DROP_BAD_SYN
      - SYN-ACKs discarded for a checksum or MAC error on their SYN.
-   * - 15
-     - IP_CSUM_ERRORS
-     - Received frames with a bad IPv4 header checksum.
-   * - 16
-     - TCP_CSUM_ERRORS
-     - Received frames with a bad TCP checksum.
-   * - 17
-     - MAC_ERRORS
-     - Received frames with a MAC error.
-   * - 18
-     - COOKIE_VALID
-     - Frames of a mode other than off that reach the filter-hit row with
-       ACK set, SYN and RST clear, and a valid cookie.
-   * - 19
-     - COOKIE_INVALID
-     - The same with an invalid cookie.
-   * - 20
-     - FILTER_HITS
-     - Frames of a mode other than off that reach the filter-hit row and
-       hit.
-   * - 21
-     - INSERTS_DONE
-     - Inserts completed done.
-   * - 22
-     - INSERTS_FAILED
-     - Inserts completed full.
-   * - 23
-     - DELETES_DONE
-     - Deletes completed done.
-   * - 24
-     - DELETES_NOT_FOUND
-     - Deletes completed not found.
-   * - 25
-     - HOST_CUT
-     - Frames cut at ``MAX_FRAME_LEN``.
-   * - 26
-     - HOST_DROP
-     - Frames dropped at a full host FIFO.
-   * - 27
-     - MON_WOULD_ANSWER
-     - Monitor-mode frames the proxy would have answered.
-   * - 28
-     - MON_WOULD_DROP
-     - Monitor-mode frames the proxy would have dropped.
+   * - 6
+     - DROP_EXC_SYN
+     - Exception frames dropped as possible SYNs.
+   * - 7
+     - DROP_MALFORMED
+     - Malformed TCP frames dropped.
+   * - 8
+     - DROP_SYN_FLAGS
+     - SYNs with ACK, RST or FIN dropped.
+   * - 9
+     - DROP_NO_COOKIE
+     - Non-SYN misses dropped: spoofed ACKs, and segments of connections
+       the host agent failed to insert.
 
 Once the block is idle, frames are conserved as
 
-  RX_FRAMES = FWD_* (sum) + HOST_DROP + SYNACK_SENT + SYNACK_TX_DROP +
-  DROP_EXC_SYN + DROP_MALFORMED + DROP_SYN_FLAGS + DROP_NO_COOKIE +
-  DROP_BAD_SYN.
+  RX_FRAMES = FWD_FRAMES + HOST_DROP + SYNACK_SENT + SYNACK_TX_DROP +
+  DROP_BAD_SYN + DROP_EXC_SYN + DROP_MALFORMED + DROP_SYN_FLAGS +
+  DROP_NO_COOKIE.
 
 Where requests meet
 -------------------
@@ -1050,8 +1033,13 @@ Where requests meet
      - Takes effect at the next rollover. Each frame samples epoch, keys
        and MSS tables once, when its cookie operation starts.
    * - Policy commit and packets
-     - Each frame samples the whole active table once, so it never sees
-       half an entry.
+     - Each frame samples the whole active table once, so it sees a
+       committed entry wholly old or wholly new. A frame whose match starts
+       in the cycle after the commit's write response sees the new entry.
+   * - Policy commit and rate meter
+     - The meter of an entry index keeps its count, engaged state and grace
+       period across a commit to that index. The new thresholds apply from
+       the cycle after the commit.
    * - Counter read and increment
      - A COUNTER_LO read returns the value at the read cycle and captures
        the high word of the same value.
