@@ -194,26 +194,39 @@ takes up to two headers of the kinds hop-by-hop options (0), routing (43),
 destination options (60) and fragment (44). Headers 0, 43 and 60 are
 (*Hdr Ext Len* + 1) times 8 bytes long and a fragment header is 8 bytes. A
 fragment header with a nonzero offset marks a later fragment, and its next
-header decides between exception (6) and not TCP (anything else). When the
-walk ends in next header 6, the TCP header starts right after the last
+header decides between exception (6 or an extension header) and not TCP
+(anything else). The walk stops at a later fragment, whatever follows. When
+the walk ends in next header 6, the TCP header starts right after the last
 extension header. When it ends in any other next header that is not an
 extension header, the frame is not TCP. The walk fails, and the frame is an
 exception that is possibly a SYN, when it meets AH (51), ESP (50), mobility
 (135), HIP (139), shim6 (140) or the experimental values 253 and 254, when a
-third extension header follows, or when the TCP flags byte of the header
-found would lie past byte 127.
+third extension header follows, or when any byte it must read (a next
+header or length byte, or the TCP flags byte of the header found) lies past
+byte 127.
 
 For example, with no VLAN tag and one 8-byte hop-by-hop header, the TCP
 header starts at byte 62 and its flags are byte 75. Behind two VLAN tags, a
 24-byte routing header and a fragment header with offset zero, it starts at
 byte 94.
 
-A frame is *possibly a SYN* when it is an exception and either (a) it is an
-IPv4 frame with options or a first fragment (offset zero), or an IPv6 frame
-whose walk ended in next header 6 without a later fragment, and its TCP
-flags, read at the true TCP offset, have SYN set, or (b) it is an IPv6 frame
-whose walk failed. A later IPv4 or IPv6 fragment carries no TCP header and is
-never possibly a SYN. An exception frame's ports are read at the true offset
+A frame is *possibly a SYN* when it is an exception and one of these holds:
+
+* it is an IPv4 frame with options or a first fragment (offset zero), or an
+  IPv6 frame whose walk ended in next header 6 without a later fragment, and
+  its TCP flags, read at the true TCP offset, have SYN set,
+* it is a first fragment (IPv4 or IPv6) that holds fewer than 20 bytes of
+  the TCP header (IP payload after the IP and extension headers below 20),
+  because the flags may then come in a later fragment,
+* it is a later fragment (IPv4 or IPv6) with fragment offset 1 (8 bytes)
+  and protocol or next header 6, because it can overwrite the flags of an
+  overlapping first fragment,
+* it is an IPv6 later fragment whose next header is an extension header,
+  because the TCP header then lies at an unknown place in the reassembled
+  packet, or
+* it is an IPv6 frame whose walk failed.
+
+Any other later fragment is never possibly a SYN. An exception frame's ports are read at the true offset
 where the TCP header was found (IPv4 options, first fragments, walked IPv6
 chains); otherwise they are unknown.
 
@@ -346,8 +359,11 @@ first *prefix length* bits (IPv4 entries compare the IPv4 address with the
 address in ``ADDR3`` and a prefix length capped at 32, IPv6 entries use all
 four words capped at 128), and the destination port must equal the entry's
 port unless the entry has *any port* set or the frame's ports are unknown.
-The lowest matching index wins. With no match, the default entry (index 16)
-applies. Frames that are neither TCP nor exceptions are not matched and
+The lowest matching index wins. When the frame's ports are unknown, the
+lowest-index entry among the address matches that is engaged wins, and with
+none engaged the lowest-index address match, so a SYN with unreadable ports
+cannot escape an engaged service through an entry of another port. With no
+match, the default entry (index 16) applies. Frames that are neither TCP nor exceptions are not matched and
 report policy index 31.
 
 .. list-table:: Modes
@@ -360,23 +376,27 @@ report policy index 31.
      - Everything is forwarded as PASS.
    * - Monitor (1)
      - Everything is forwarded as MONITOR. The metadata reports what
-       always-proxy mode would have done.
-       No state changes.
+       always-proxy mode would have done. Only the rate meter changes.
    * - Always proxy (2)
      - The proxy is engaged.
    * - Threshold (3)
      - The proxy is engaged while the rate meter says so. While it is
        not, the entry is *idle*.
 
-Each entry and the default have a rate meter that counts matching TCP
-frames with SYN set and ACK, RST and FIN clear, that are not exceptions,
-malformed ones included, whatever the entry's mode. The count is 24 bits
-wide and stops at its maximum. The rate window is ``RATE_WINDOW`` cycles,
-common to all meters. An entry engages in the cycle its count in the
-current window exceeds its ``RATE_HIGH``, and at the end of a window whose
-count is at or below its ``RATE_LOW`` it disengages. A frame sees the meter
-as it was before its own SYN is counted. A ``RATE_HIGH`` of 0xFFFFFF never
-engages.
+Each entry and the default have a rate meter that counts matching frames
+that are TCP with SYN set and ACK, RST and FIN clear (malformed ones
+included), or exceptions that are possibly a SYN, whatever the entry's
+mode. The count is 24 bits wide and stops at its maximum. The rate window is
+``RATE_WINDOW`` cycles, common to all meters. Only an entry in threshold
+mode engages. An idle entry engages in the cycle its count in the current
+window exceeds its ``RATE_HIGH``, and an engaged entry disengages at the end
+of a window whose count is at or below its ``RATE_LOW``. A frame sees the
+meter as it was before its own SYN is counted. A ``RATE_HIGH`` of 0xFFFFFF
+never engages. When an entry would engage and disengage in the same cycle
+(a ``RATE_LOW`` at or above ``RATE_HIGH``, with the count passing
+``RATE_HIGH`` in the last cycle of a window), it ends that cycle idle and no
+grace period starts. A write to ``RATE_WINDOW`` acts as a window end for
+every meter in the cycle after the write.
 
 When an entry engages, a grace period starts for it and lasts until
 ``GRACE_WINDOWS`` window ends have passed, so it lasts between
@@ -384,8 +404,14 @@ When an entry engages, a grace period starts for it and lasts until
 period). A window end in the cycle of engaging is not counted. For example,
 with ``RATE_WINDOW`` = 425,000 (1 ms) and ``GRACE_WINDOWS`` = 200, the
 grace period lasts 199 to 200 ms. ``GRACE_WINDOWS`` is sampled when the
-entry engages. An entry that disengages ends its grace period. Meter state
-belongs to the entry index and survives a policy commit. The host agent must
+entry engages. An entry that disengages ends its grace period. The grace
+period forwards every non-SYN miss of the service, spoofed ACKs included, so
+the host agent sets it to the longest handshake round trip it wants to
+protect, and it is 0 after reset. Meter state (count, engaged, grace)
+belongs to the entry index. A commit that changes only the thresholds or
+the valid bit of an entry keeps it. A commit that changes the address,
+prefix length, IP version, port, any-port bit or mode clears it, so a
+reused index starts idle with a count of 0. The host agent must
 insert connections that were established while a threshold entry was idle,
 or their segments are dropped once it engages.
 
@@ -816,7 +842,7 @@ zero. Keys read as zero.
      - GRACE_WINDOWS
      - RW
      - 0
-     - [7:0] grace period after an entry engages, in rate windows.
+     - [15:0] grace period after an entry engages, in rate windows.
    * - 0x090
      - TTL
      - RW
@@ -852,8 +878,8 @@ zero. Keys read as zero.
      - POLICY_COMMIT
      - WO
      - 
-     - [4:0] entry index, 0 to 15, or 16 for the default. Copies the
-       staging entry into that entry in one cycle. An index above 16 is
+     - [7:0] entry index, 0 to 15, or 16 for the default. Copies the
+       staging entry into that entry in one cycle. A value above 16 is
        refused with SLVERR.
    * - 0x200
      - POLICY_ADDR0
@@ -961,7 +987,8 @@ so none of those is counted again here.
    * - 4
      - SYNACK_TX_DROP
      - SYNs to answer that found the builder queue full. The transmit line
-       or ``ARB_WEIGHT`` is short for the attack.
+       or ``ARB_WEIGHT`` is short for the attack. Such a SYN is counted here
+       only, whatever its checksums.
    * - 5
      - DROP_BAD_SYN
      - SYN-ACKs discarded for a checksum or MAC error on their SYN.
@@ -1038,8 +1065,9 @@ Where requests meet
        in the cycle after the commit's write response sees the new entry.
    * - Policy commit and rate meter
      - The meter of an entry index keeps its count, engaged state and grace
-       period across a commit to that index. The new thresholds apply from
-       the cycle after the commit.
+       period across a commit that changes only thresholds or the valid bit,
+       and is cleared by any other commit to that index. New thresholds
+       apply from the cycle after the commit.
    * - Counter read and increment
      - A COUNTER_LO read returns the value at the read cycle and captures
        the high word of the same value.
