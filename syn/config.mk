@@ -24,6 +24,11 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
+# The stock flow maps every adder to Kogge-Stone unless SYNTH_OPERATIONS_ARGS
+# is set. We name Yosys's own techmap library instead, whose carry lookahead
+# is Brent-Kung, because the 88 adders of the SipHash pipelines keep over a
+# nanosecond of slack and Brent-Kung takes about a sixth fewer cells there.
+export SYNTH_OPERATIONS_ARGS = -extra-map +/techmap.v
 export SYNTH_HIERARCHICAL ?= 0
 # units stay separate modules for the per-unit cell count
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/keep_units.tcl

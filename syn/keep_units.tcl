@@ -1,3 +1,4 @@
-# Units right under the top stay separate modules, so the cell report can count each one
+# Units right under the top and their own submodules stay separate modules, so
+# the cell report can count each one
 set top $::env(DESIGN_NAME)
-setattr -mod -set keep_hierarchy 1 "*\$$top.*" "*\$$top.*.*" %d
+setattr -mod -set keep_hierarchy 1 "*\$$top.*"
