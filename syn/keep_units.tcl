@@ -1,4 +1,9 @@
-# Units right under the top and their own submodules stay separate modules, so
-# the cell report can count each one
+# Units right under the top stay separate modules, so the cell report can count
+# each one. With SYN_KEEP_SUBMODULES=1 their submodules stay too, for the
+# breakdown, at the cost of optimization across those boundaries.
 set top $::env(DESIGN_NAME)
-setattr -mod -set keep_hierarchy 1 "*\$$top.*"
+if {[info exists ::env(SYN_KEEP_SUBMODULES)] && $::env(SYN_KEEP_SUBMODULES) == 1} {
+  setattr -mod -set keep_hierarchy 1 "*\$$top.*"
+} else {
+  setattr -mod -set keep_hierarchy 1 "*\$$top.*" "*\$$top.*.*" %d
+}

@@ -6,13 +6,14 @@ SYN_REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 SYN_DESIGN ?= wt_synp_top
 SYN_WORK ?= $(SYN_REPO_DIR)/build/syn
 SYN_CELL_LIMIT ?= 150000
+export SYN_KEEP_SUBMODULES ?= 0
 SYN_PYTHON ?= python3
 
 SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_DESIGN)/base
 SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_DIR)/config.mk \
   WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(SYN_DESIGN)
 
-.PHONY: synth synth-netlist synth-timing synth-cells synth-clean
+.PHONY: synth synth-netlist synth-timing synth-cells synth-breakdown synth-clean
 
 synth: synth-timing synth-cells
 
@@ -30,6 +31,12 @@ synth-timing: synth-netlist
 synth-cells: synth-netlist
 	set -o pipefail; $(SYN_PYTHON) $(SYN_DIR)/cell_report.py --top $(SYN_DESIGN) \
 	  --limit $(SYN_CELL_LIMIT) $(SYN_REPORTS)/synth_stat.txt | tee $(SYN_REPORTS)/synth_cells.txt
+
+# per-submodule breakdown in a separate run with every submodule kept, which
+# inflates each unit by the optimization lost at those boundaries
+synth-breakdown:
+	$(MAKE) --no-print-directory -f $(SYN_REPO_DIR)/Makefile synth-cells SYN_KEEP_SUBMODULES=1 \
+	  SYN_WORK=$(SYN_REPO_DIR)/build/syn_breakdown SYN_CELL_LIMIT=1000000000
 
 synth-clean:
 	rm -rf $(SYN_WORK)
