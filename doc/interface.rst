@@ -388,9 +388,11 @@ that are TCP with SYN set and ACK, RST and FIN clear (malformed ones
 included), or exceptions that are possibly a SYN, whatever the entry's
 mode. The count is 24 bits wide and stops at its maximum. The rate window is
 ``RATE_WINDOW`` cycles, common to all meters. Only an entry in threshold
-mode engages. An idle entry engages in the cycle its count in the current
-window exceeds its ``RATE_HIGH``, and an engaged entry disengages at the end
-of a window whose count is at or below its ``RATE_LOW``. A frame sees the
+mode engages. An idle entry engages in the cycle a counted SYN makes its
+count in the current window exceed its ``RATE_HIGH``, and an engaged entry
+disengages at the end of a window whose count is at or below its
+``RATE_LOW``. A ``RATE_HIGH`` lowered below the current count therefore
+engages the entry at its next counted SYN. A frame sees the
 meter as it was before its own SYN is counted. A ``RATE_HIGH`` of 0xFFFFFF
 never engages. When an entry would engage and disengage in the same cycle
 (a ``RATE_LOW`` at or above ``RATE_HIGH``, with the count passing
@@ -408,10 +410,11 @@ entry engages. An entry that disengages ends its grace period. The grace
 period forwards every non-SYN miss of the service, spoofed ACKs included, so
 the host agent sets it to the longest handshake round trip it wants to
 protect, and it is 0 after reset. Meter state (count, engaged, grace)
-belongs to the entry index. A commit that changes only the thresholds or
-the valid bit of an entry keeps it. A commit that changes the address,
-prefix length, IP version, port, any-port bit or mode clears it, so a
-reused index starts idle with a count of 0. The host agent must
+belongs to the entry index. A commit with ``KEEP_METER`` set keeps it, and
+any other commit clears it, so the entry starts idle with a count of 0.
+Software sets ``KEEP_METER`` only when it changes the thresholds or the
+valid bit of the same service, and clears it when an index is given to
+another service or changes mode. The host agent must
 insert connections that were established while a threshold entry was idle,
 or their segments are dropped once it engages.
 
@@ -878,9 +881,9 @@ zero. Keys read as zero.
      - POLICY_COMMIT
      - WO
      - 
-     - [7:0] entry index, 0 to 15, or 16 for the default. Copies the
-       staging entry into that entry in one cycle. A value above 16 is
-       refused with SLVERR.
+     - [7:0] entry index, 0 to 15, or 16 for the default, [8] KEEP_METER.
+       Copies the staging entry into that entry in one cycle. An index
+       above 16 is refused with SLVERR.
    * - 0x200
      - POLICY_ADDR0
      - RW
@@ -950,8 +953,9 @@ values above. A write to ``EPOCH_PRESCALE``,
 ``EPOCH_LENGTH`` or ``RATE_WINDOW`` restarts that timer in the next cycle.
 ``FLOW_KEY_COMMIT`` acts on any write whatever its ``wstrb``.
 ``POLICY_COMMIT`` and ``KEY_COMMIT`` act only when ``wstrb[0]`` is set and
-take their field from byte 0; with ``wstrb[0]`` low they change nothing and
-return OKAY. A ``KEY_COMMIT`` in the cycle
+take their index or arm bits from byte 0, and ``POLICY_COMMIT`` takes
+``KEEP_METER`` from bit 8 as written (0 when ``wstrb[1]`` is low). With
+``wstrb[0]`` low they change nothing and return OKAY. A ``KEY_COMMIT`` in the cycle
 of a rollover arms the next rollover. An unaligned address is unmapped.
 ``COUNTER_HI`` returns the last captured high word whatever its index.
 
@@ -1065,9 +1069,9 @@ Where requests meet
        in the cycle after the commit's write response sees the new entry.
    * - Policy commit and rate meter
      - The meter of an entry index keeps its count, engaged state and grace
-       period across a commit that changes only thresholds or the valid bit,
-       and is cleared by any other commit to that index. New thresholds
-       apply from the cycle after the commit.
+       period across a commit with ``KEEP_METER`` set, and is cleared by any
+       other commit to that index. New thresholds apply from the cycle after
+       the commit.
    * - Counter read and increment
      - A COUNTER_LO read returns the value at the read cycle and captures
        the high word of the same value.
