@@ -482,18 +482,30 @@ The pending table covers the gap between a tagged ACK and the host agent's
 insert. It has 32 entries of bucket pair and fingerprint. A TAGGED frame
 writes an entry at the verdict stage, and a frame at the verdict stage one
 cycle later already sees it. A frame hits when an entry shares its bucket
-pair and fingerprint. An entry is removed:
+pair and fingerprint. A frame that finds an entry is PENDING and never
+TAGGED, so the table holds each bucket pair and fingerprint at most once.
+An entry is removed:
 
-* ``PENDING_AGE`` cycles after it was written (0 acts as 1),
+* when it has aged out, as below,
 * 32 cycles after a successful insert of the same bucket pair and
   fingerprint writes the filter, so that a segment whose filter read came
-  just before that write still finds the entry at its verdict,
+  just before that write still finds the entry at its verdict (an entry
+  written more than one cycle after the filter write is not removed by it),
 * when a flush completes, or
-* when 32 newer entries have been written, because a new entry always
-  takes the place of the oldest one written.
+* when 32 newer entries have been written, because entries are written in
+  a ring and a new entry always takes the place of the oldest one written.
 
-A TAGGED frame whose entry already exists writes a new entry and removes
-the old one, which renews its age.
+Ages are counted in ticks of T = ceil(``PENDING_AGE`` / 4) cycles (a
+``PENDING_AGE`` of 0 acts as 1), common to all entries. An entry ages out at
+the fifth tick after the cycle it was written in. A frame at the verdict
+stage k cycles after the TAGGED frame therefore sees the entry whenever
+1 <= k <= 4T, and never when k > 5T. Because 4T is at least
+``PENDING_AGE``, an entry lives at least ``PENDING_AGE`` cycles and at most
+``PENDING_AGE`` + T + 3. For example, the reset value 425,000 gives
+T = 106,250, so a segment up to 425,000 cycles behind its ACK always finds
+the entry and one more than 531,250 cycles behind never does. Entries
+written in the first two cycles after ``PENDING_AGE`` changes, and older
+ones, may count ticks of the old length.
 
 Host metadata
 ~~~~~~~~~~~~~

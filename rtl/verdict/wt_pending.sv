@@ -1,11 +1,12 @@
 // Pending table of tagged ACKs awaiting their insert
 //
 // Each entry holds a bucket pair and fingerprint, stored as the member of the
-// pair whose group bit is clear, so one compare per entry covers both
-// members. A probe compares against every entry one cycle before the verdict,
-// and the entry written in that cycle is added by a bypass compare. Entries
-// are allocated circularly, and an expiry pointer walks them in write order
-// because write order is also expiry order.
+// pair whose group bit is clear, so one compare per entry covers both members.
+// A probe compares against every entry one cycle before the verdict, and the
+// entry written in that cycle is added by a bypass compare. Entries are written
+// in a ring and age in ticks of a shared prescaler, a quarter of PENDING_AGE
+// each, so every entry expires by itself and the ring order alone decides what
+// a new entry replaces.
 module wt_pending #(
     parameter wt_synp_pkg::wt_synp_cfg_t CFG = wt_synp_pkg::WT_CFG_FULL,
     parameter type insert_ev_t = wt_synp_pkg::wt_insert_ev_t,
@@ -28,15 +29,29 @@ module wt_pending #(
 
   localparam int unsigned ENTRIES = CFG.pending_entries;
   localparam int unsigned PTR_W = $clog2(ENTRIES);
-  localparam int unsigned COUNT_W = PTR_W + 1;
   localparam int unsigned PAIR_W = CFG.index_w - 1;
   localparam int unsigned PAIR_KEY_W = FP_W + PAIR_W;
   localparam int unsigned CLEAR_DELAY = CFG.pending_clear_delay;
+  localparam int unsigned TICK_SHIFT = 2;
+  localparam int unsigned LAST_AGE = 2 ** TICK_SHIFT;
+  localparam int unsigned AGE_W = TICK_SHIFT + 1;
+  localparam int unsigned PERIOD_W = TIME_W - TICK_SHIFT;
   localparam logic [ENTRIES-1:0] FIRST_SLOT = 1;
+
+  // A slot can be rewritten while an insert clear for it is on its way, so
+  // each slot counts its writes and the clear names the count it saw.
+  localparam int unsigned REWRITES = (CLEAR_DELAY + ENTRIES - 2) / ENTRIES;
+  localparam int unsigned GEN_W = $clog2(REWRITES + 1);
 
   typedef logic [PAIR_KEY_W-1:0] key_t;
   typedef logic [PTR_W-1:0] ptr_t;
-  typedef logic [TIME_W-1:0] time_t;
+  typedef logic [AGE_W-1:0] age_t;
+  typedef logic [GEN_W-1:0] gen_t;
+
+  typedef struct packed {
+    ptr_t slot;
+    gen_t gen;
+  } clear_t;
 
   // the member of the pair with the group bit clear, and the fingerprint
   function automatic key_t pair_key(input logic [INDEX_W-1:0] index, input logic [FP_W-1:0] fp);
@@ -51,11 +66,19 @@ module wt_pending #(
     return {fp, member};
   endfunction
 
+  function automatic logic [ENTRIES-1:0] rotate(input logic [ENTRIES-1:0] sel);
+    return {sel[ENTRIES-2:0], sel[ENTRIES-1]};
+  endfunction
+
   key_t entry_key[ENTRIES];
+  age_t entry_age[ENTRIES];
+  gen_t entry_gen[ENTRIES];
   logic [ENTRIES-1:0] entry_valid;
   logic [ENTRIES-1:0] entry_valid_next;
   logic [ENTRIES-1:0] write_sel;
-  logic [ENTRIES-1:0] expire_sel;
+  logic write_accept;
+
+  assign write_accept = write_valid && !flush_done;
 
   // probe pipeline
   logic probe_s1;
@@ -93,113 +116,85 @@ module wt_pending #(
       entry_valid;
   assign hit = probe_s2 && (hit_vector != '0);
 
-  // delayed insert clears
+  // age ticks
+  // The tick is a quarter of PENDING_AGE rounded up, and a shorter new value
+  // ends the current tick at once because the count compares with >=.
+  logic [PERIOD_W-1:0] period_less_one;
+  logic [PERIOD_W-1:0] prescale;
+  logic prescale_end;
+  logic tick;
+
+  assign prescale_end = prescale >= period_less_one;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_less_one <= '0;
+      prescale <= '0;
+      tick <= 1'b0;
+    end else begin
+      period_less_one <= (pending_age == '0) ? '0 :
+          PERIOD_W'((pending_age - TIME_W'(1)) >> TICK_SHIFT);
+      prescale <= prescale_end ? '0 : prescale + PERIOD_W'(1);
+      tick <= prescale_end;
+    end
+  end
+
+  // insert marks its entry, which leaves CLEAR_DELAY cycles after the insert
+  logic insert_s1;
+  key_t insert_key_s1;
+  logic [ENTRIES-1:0] mark_vector;
+  logic mark_valid;
+  clear_t mark;
   logic clear_valid;
-  key_t clear_key;
+  clear_t clear;
   logic [ENTRIES-1:0] clear_vector;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) insert_s1 <= 1'b0;
+    else insert_s1 <= insert_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    insert_key_s1 <= pair_key(insert_ev.index, insert_ev.fp);
+  end
+
+  // keys are unique, so at most one slot is marked and an OR encodes it
+  always_comb begin
+    mark = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      mark_vector[i] = insert_s1 && entry_valid[i] && (entry_key[i] == insert_key_s1);
+      mark.slot |= ptr_t'(i) & {PTR_W{mark_vector[i]}};
+      mark.gen |= entry_gen[i] & {GEN_W{mark_vector[i]}};
+    end
+  end
+
+  assign mark_valid = mark_vector != '0;
+
   wt_delay_pipe #(
-      .T              (key_t),
-      .LATENCY        (CLEAR_DELAY),
-      .RAM_MIN_LATENCY(CLEAR_DELAY + 1)
-  ) u_insert_delay (
+      .T              (clear_t),
+      .LATENCY        (CLEAR_DELAY - 1),
+      .RAM_MIN_LATENCY(CLEAR_DELAY)
+  ) u_clear_delay (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (insert_valid),
-      .in_data  (pair_key(insert_ev.index, insert_ev.fp)),
+      .in_valid (mark_valid),
+      .in_data  (mark),
       .out_valid(clear_valid),
-      .out_data (clear_key)
+      .out_data (clear)
   );
 
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      clear_vector[i] = clear_valid && (entry_key[i] == clear_key);
-    end
-  end
-
-  // time base and expiry window
-  logic [TIME_W-1:0] now;
-  logic [TIME_W-1:0] age_less_one;
-  logic age_zero;
-  logic [TIME_W-1:0] expiry_limit;
-  logic limit_wrapped;
-
-  // The limit is now minus the age, prepared one cycle early from the
-  // previous time so that the head check is two compares and no subtract.
-  // The all-ones term covers the cycle in which the time wraps to zero.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now <= '0;
-      age_less_one <= '0;
-      age_zero <= 1'b1;
-      expiry_limit <= '0;
-      limit_wrapped <= 1'b0;
-    end else begin
-      now <= now + time_t'(1);
-      age_less_one <= pending_age - time_t'(1);
-      age_zero <= (pending_age == '0);
-      expiry_limit <= now - age_less_one;
-      limit_wrapped <= !age_zero && (now < age_less_one || now == '1);
-    end
-  end
-
-  // allocation and expiry pointers
-  // Both pointers are one-hot rings, so the head stamp and valid bit are read
-  // through AND-OR selects and a write enables its entry with one gate.
-  logic [COUNT_W-1:0] count;
-  logic write_accept;
-  logic head_live;
-  logic head_due;
-  logic head_after_now;
-  logic head_within_limit;
-  logic expire_advance;
-  logic overwrite;
-  logic advance;
-  time_t entry_stamp[ENTRIES];
-  time_t head_stamp;
-
-  function automatic logic [ENTRIES-1:0] rotate(input logic [ENTRIES-1:0] sel);
-    return {sel[ENTRIES-2:0], sel[ENTRIES-1]};
-  endfunction
-
-  always_comb begin
-    head_stamp = '0;
-    for (int unsigned i = 0; i < ENTRIES; i++) begin
-      head_stamp |= entry_stamp[i] & {TIME_W{expire_sel[i]}};
-    end
-  end
-
-  assign write_accept = write_valid && !flush_done;
-  assign head_live = (entry_valid & expire_sel) != '0;
-  assign head_after_now = head_stamp > now;
-  assign head_within_limit = head_stamp <= expiry_limit;
-  assign head_due = limit_wrapped ? (head_after_now && head_within_limit) :
-      (head_after_now || head_within_limit);
-  assign expire_advance = (count != '0) && (!head_live || head_due);
-  assign overwrite = write_accept && (count == COUNT_W'(ENTRIES));
-  assign advance = expire_advance || overwrite;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_sel <= FIRST_SLOT;
-      expire_sel <= FIRST_SLOT;
-      count <= '0;
-    end else begin
-      if (flush_done) expire_sel <= write_sel;
-      else if (advance) expire_sel <= rotate(expire_sel);
-      if (flush_done) begin
-        count <= '0;
-      end else begin
-        if (write_accept) write_sel <= rotate(write_sel);
-        count <= count + COUNT_W'(write_accept) - COUNT_W'(advance);
-      end
+      clear_vector[i] = clear_valid && (clear.slot == ptr_t'(i)) && (clear.gen == entry_gen[i]);
     end
   end
 
   // entry state
   always_comb begin
     entry_valid_next = entry_valid & ~clear_vector;
-    if (expire_advance) entry_valid_next = entry_valid_next & ~expire_sel;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (tick && entry_age[i] == age_t'(LAST_AGE)) entry_valid_next[i] = 1'b0;
+    end
     if (write_accept) entry_valid_next = entry_valid_next | write_sel;
     if (flush_done) entry_valid_next = '0;
   end
@@ -207,51 +202,58 @@ module wt_pending #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid <= '0;
+      write_sel   <= FIRST_SLOT;
       last_write  <= 1'b0;
     end else begin
       entry_valid <= entry_valid_next;
-      last_write  <= write_accept;
+      if (write_accept) write_sel <= rotate(write_sel);
+      last_write <= write_accept;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        entry_age[i] <= '0;
+        entry_gen[i] <= '0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        if (write_accept && write_sel[i]) begin
+          entry_age[i] <= '0;
+          entry_gen[i] <= entry_gen[i] + gen_t'(1);
+        end else if (tick && entry_age[i] != age_t'(LAST_AGE)) begin
+          entry_age[i] <= entry_age[i] + age_t'(1);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (write_accept && write_sel[i]) begin
-        entry_key[i]   <= key_s2;
-        entry_stamp[i] <= now;
-      end
+      if (write_accept && write_sel[i]) entry_key[i] <= key_s2;
     end
     last_key <= key_s2;
   end
 
   // invariants
-  a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(ENTRIES));
   a_write_probed :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> probe_s2);
   a_write_new :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !hit);
-  a_pointers_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot(write_sel) && $onehot(expire_sel));
+  a_pointer_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(write_sel));
+  a_one_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mark_vector));
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!rst_n) flush_done |=> entry_valid == '0);
+  a_tick_period :
+  assert property (@(posedge clk) disable iff (!rst_n) tick && period_less_one != '0 |=> !tick);
 
 `ifndef SYNTHESIS
-  logic [ENTRIES-1:0] region;
   logic keys_unique;
-  ptr_t expire_index;
-  ptr_t offset;
 
   always_comb begin
-    expire_index = '0;
-    for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (expire_sel[i]) expire_index = ptr_t'(i);
-    end
-    offset = '0;
-    for (int unsigned i = 0; i < ENTRIES; i++) begin
-      offset = ptr_t'(i) - expire_index;
-      region[i] = COUNT_W'(offset) < count;
-    end
     keys_unique = 1'b1;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       for (int unsigned j = i + 1; j < ENTRIES; j++) begin
@@ -260,8 +262,6 @@ module wt_pending #(
     end
   end
 
-  a_valid_in_region :
-  assert property (@(posedge clk) disable iff (!rst_n) (entry_valid & ~region) == '0);
   a_keys_unique :
   assert property (@(posedge clk) disable iff (!rst_n) keys_unique);
 `endif
