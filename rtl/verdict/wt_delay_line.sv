@@ -8,12 +8,12 @@
 // beat leaves, steers every beat to the host unit, the builder, or nowhere.
 module wt_delay_line #(
     parameter type beat_t = wt_synp_pkg::wt_beat_t,
-    parameter type hdr_t = wt_synp_pkg::wt_hdr_t,
+    parameter type frame_hdr_t = logic,
     parameter type opt_t = wt_synp_pkg::wt_opt_t,
     parameter type status_t = wt_synp_pkg::wt_frame_status_t,
     parameter type meta_t = wt_synp_pkg::wt_host_meta_t,
     parameter type synack_req_t = wt_synp_pkg::wt_synack_req_t,
-    parameter type decision_t = wt_synp_pkg::wt_decision_t,
+    parameter type decision_t = logic,
     localparam int unsigned DIGEST_W = wt_synp_pkg::DIGEST_W,
     localparam int unsigned COOKIE_W = wt_synp_pkg::COOKIE_W
 ) (
@@ -24,7 +24,7 @@ module wt_delay_line #(
     input  beat_t                      beat,
     input  logic                       frame_valid,
     input  logic        [DIGEST_W-1:0] frame_digest,
-    input  hdr_t                       frame_hdr,
+    input  frame_hdr_t                 frame_hdr,
     input  opt_t                       frame_opt,
     input  logic                       decision_valid,
     input  decision_t                  decision,
@@ -132,23 +132,29 @@ module wt_delay_line #(
   );
 
   // status of the TLAST beat
-  logic status_late_valid;
-  status_t status_late;
-  logic status_last;
-  status_t status_out;
+  // Only the three error bits travel, because the TLAST beat itself tells
+  // where they belong.
+  typedef struct packed {
+    logic ip_bad;
+    logic tcp_bad;
+    logic mac_error;
+  } errors_t;
 
-  wt_delay_pipe #(
-      .T              (status_t),
-      .LATENCY        (STATUS_LAG),
-      .RAM_MIN_LATENCY(STATUS_LAG + 1)
-  ) u_status_wait (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (status_valid),
-      .in_data  (status),
-      .out_valid(status_late_valid),
-      .out_data (status_late)
-  );
+  errors_t errors_in;
+  errors_t error_line [STATUS_LAG];
+  errors_t errors_out;
+
+  assign errors_in = '{
+          ip_bad: status.ip_checked && status.ip_bad,
+          tcp_bad: status.tcp_checked && status.tcp_bad,
+          mac_error: status.mac_error
+      };
+
+  always_ff @(posedge clk) begin
+    error_line[0] <= errors_in;
+    for (int unsigned i = 1; i < STATUS_LAG; i++) error_line[i] <= error_line[i-1];
+    errors_out <= error_line[STATUS_LAG-1];
+  end
 
   // decision of the frame whose first beat leaves next
   logic ready_valid;
@@ -156,7 +162,7 @@ module wt_delay_line #(
   logic [COOKIE_W-1:0] ready_cookie;
   wt_action_e action;
   wt_action_e frame_action;
-  meta_t frame_meta;
+  decision_t frame_decision;
   logic [COOKIE_W-1:0] frame_cookie;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -178,23 +184,20 @@ module wt_delay_line #(
       fwd_sof <= 1'b0;
       syn_valid <= 1'b0;
       syn_sof <= 1'b0;
-      status_last <= 1'b0;
       frame_action <= ACT_DROP;
     end else begin
       fwd_valid <= leave_valid && action == ACT_FORWARD;
-      fwd_sof <= leave_valid && leave_sof && action == ACT_FORWARD;
+      fwd_sof   <= leave_valid && leave_sof && action == ACT_FORWARD;
       syn_valid <= leave_valid && action == ACT_ANSWER;
-      syn_sof <= leave_valid && leave_sof && action == ACT_ANSWER;
-      status_last <= status_late_valid;
+      syn_sof   <= leave_valid && leave_sof && action == ACT_ANSWER;
       if (leave_valid && leave_sof) frame_action <= ready.action;
     end
   end
 
   always_ff @(posedge clk) begin
-    status_out <= status_late;
     if (leave_valid && leave_sof) begin
-      frame_meta   <= ready.meta;
-      frame_cookie <= ready_cookie;
+      frame_decision <= ready;
+      frame_cookie   <= ready_cookie;
     end
   end
 
@@ -202,13 +205,21 @@ module wt_delay_line #(
   assign syn_beat = beat_out;
 
   always_comb begin
-    fwd_meta = frame_meta;
+    fwd_meta = '0;
+    fwd_meta.class_id = frame_decision.class_id;
+    fwd_meta.monitor_action = frame_decision.monitor_action;
+    fwd_meta.monitor_class = frame_decision.monitor_class;
+    fwd_meta.monitor_drop = frame_decision.monitor_drop;
+    fwd_meta.policy_index = frame_decision.policy_index;
+    fwd_meta.cookie_valid = frame_decision.cookie_valid;
+    fwd_meta.option_field = frame_decision.option_field;
+    fwd_meta.mss = frame_decision.mss;
     fwd_meta.digest = frame_out.digest;
     fwd_meta.index = wt_digest_index(frame_out.digest);
     fwd_meta.fp = wt_digest_fp(frame_out.digest);
-    fwd_meta.ip_csum_bad = status_last && status_out.ip_checked && status_out.ip_bad;
-    fwd_meta.tcp_csum_bad = status_last && status_out.tcp_checked && status_out.tcp_bad;
-    fwd_meta.mac_error = status_last && status_out.mac_error;
+    fwd_meta.ip_csum_bad = beat_out.last && errors_out.ip_bad;
+    fwd_meta.tcp_csum_bad = beat_out.last && errors_out.tcp_bad;
+    fwd_meta.mac_error = beat_out.last && errors_out.mac_error;
     fwd_meta.cut = 1'b0;
   end
 
@@ -224,19 +235,21 @@ module wt_delay_line #(
           opt: frame_out.opt
       };
 
-  assign syn_status = status_out;
+  assign syn_status = '{
+          ip_checked: 1'b1,
+          ip_bad: errors_out.ip_bad,
+          tcp_checked: 1'b1,
+          tcp_bad: errors_out.tcp_bad,
+          mac_error: errors_out.mac_error
+      };
 
   // header fields outside the frame store, and the drop reason
   logic unused_fields;
-  assign unused_fields = ^{frame_hdr, ready.drop};
+  assign unused_fields = ^{frame_hdr, frame_decision.action, frame_decision.drop};
 
   // alignment and steering
   a_decision_at_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n) ready_valid == (leave_valid && leave_sof));
-  a_status_at_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) status_last == ($past(
-      leave_valid
-  ) && beat_out.last));
   a_one_destination :
   assert property (@(posedge clk) disable iff (!rst_n) !(fwd_valid && syn_valid));
   a_fwd_frame_whole :
@@ -245,5 +258,19 @@ module wt_delay_line #(
   a_syn_frame_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
       syn_valid && !syn_beat.last |=> syn_valid && !syn_sof);
+
+`ifndef SYNTHESIS
+  logic [STATUS_LAG:0] status_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) status_line <= '0;
+    else status_line <= {status_line[STATUS_LAG-1:0], status_valid};
+  end
+
+  a_status_at_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) status_line[STATUS_LAG] == ($past(
+      leave_valid
+  ) && beat_out.last));
+`endif
 
 endmodule

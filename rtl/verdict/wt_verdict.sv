@@ -62,25 +62,65 @@ module wt_verdict #(
 
   import wt_synp_pkg::*;
 
+  // header fields read after the digest arrives
+  typedef struct packed {
+    logic is_tcp;
+    logic exc_fragment;
+    logic exc_ip4_options;
+    logic exc_ip6_ext;
+    logic possible_syn;
+    logic malformed;
+    logic [7:0] tcp_flags;
+    logic [31:0] seq;
+    logic [31:0] ack;
+    logic ip6;
+    logic [1:0] vlan_count;
+    logic [6:0] l3_offset;
+    logic [7:0] l4_offset;
+    logic [3:0] data_offset;
+    logic [15:0] l4_length;
+  } frame_hdr_t;
+
+  // header fields the classification reads
+  typedef struct packed {
+    logic is_tcp;
+    logic exc_fragment;
+    logic exc_ip4_options;
+    logic exc_ip6_ext;
+    logic possible_syn;
+    logic malformed;
+    logic [7:0] tcp_flags;
+  } flags_t;
+
+  // The delay line adds digest, cut and status to make the host metadata.
   typedef struct packed {
     wt_action_e action;
     wt_drop_e drop;
-    meta_t meta;
+    wt_class_e class_id;
+    wt_action_e monitor_action;
+    wt_class_e monitor_class;
+    wt_drop_e monitor_drop;
+    logic [POLICY_IDX_W-1:0] policy_index;
+    logic cookie_valid;
+    logic [OPTION_FIELD_W-1:0] option_field;
+    logic [15:0] mss;
   } decision_t;
 
   // records
-  hdr_t frame_hdr;
+  frame_hdr_t frame_hdr;
   opt_t frame_opt;
   logic probe_valid;
   logic [DIGEST_W-1:0] probe_digest;
-  hdr_t probe_hdr;
+  flags_t probe_flags;
   logic probe_opt_malformed;
   policy_rsp_t probe_policy;
 
   wt_verdict_records #(
       .hdr_t       (hdr_t),
       .opt_t       (opt_t),
-      .policy_rsp_t(policy_rsp_t)
+      .policy_rsp_t(policy_rsp_t),
+      .frame_hdr_t (frame_hdr_t),
+      .flags_t     (flags_t)
   ) u_records (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -96,7 +136,7 @@ module wt_verdict #(
       .frame_opt          (frame_opt),
       .probe_valid        (probe_valid),
       .probe_digest       (probe_digest),
-      .probe_hdr          (probe_hdr),
+      .probe_flags        (probe_flags),
       .probe_opt_malformed(probe_opt_malformed),
       .probe_policy       (probe_policy)
   );
@@ -152,7 +192,7 @@ module wt_verdict #(
   events_t decision_events;
 
   wt_verdict_classify #(
-      .hdr_t       (hdr_t),
+      .flags_t     (flags_t),
       .policy_rsp_t(policy_rsp_t),
       .lookup_rsp_t(lookup_rsp_t),
       .cookie_rsp_t(cookie_rsp_t),
@@ -162,7 +202,7 @@ module wt_verdict #(
       .clk                (clk),
       .rst_n              (rst_n),
       .probe_valid        (probe_valid),
-      .probe_hdr          (probe_hdr),
+      .probe_flags        (probe_flags),
       .probe_opt_malformed(probe_opt_malformed),
       .probe_policy       (probe_policy),
       .hit_valid          (hit_valid),
@@ -197,7 +237,7 @@ module wt_verdict #(
   // delay line and steering
   wt_delay_line #(
       .beat_t      (beat_t),
-      .hdr_t       (hdr_t),
+      .frame_hdr_t (frame_hdr_t),
       .opt_t       (opt_t),
       .status_t    (status_t),
       .meta_t      (meta_t),

@@ -6,7 +6,7 @@
 // always work out the engaged column, because monitor mode reports it and
 // the idle column keeps its HIT, PENDING and TAGGED rows.
 module wt_verdict_classify #(
-    parameter type hdr_t = wt_synp_pkg::wt_hdr_t,
+    parameter type flags_t = logic,
     parameter type policy_rsp_t = wt_synp_pkg::wt_policy_rsp_t,
     parameter type lookup_rsp_t = wt_synp_pkg::wt_lookup_rsp_t,
     parameter type cookie_rsp_t = wt_synp_pkg::wt_cookie_rsp_t,
@@ -17,7 +17,7 @@ module wt_verdict_classify #(
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       probe_valid,
-    input  hdr_t                       probe_hdr,
+    input  flags_t                     probe_flags,
     input  logic                       probe_opt_malformed,
     input  policy_rsp_t                probe_policy,
     input  logic                       hit_valid,
@@ -84,21 +84,21 @@ module wt_verdict_classify #(
   logic   malformed;
   frame_t frame_s0;
 
-  assign syn = probe_hdr.tcp_flags[TCP_SYN];
-  assign ack = probe_hdr.tcp_flags[TCP_ACK];
-  assign rst = probe_hdr.tcp_flags[TCP_RST];
-  assign fin = probe_hdr.tcp_flags[TCP_FIN];
-  assign exception = probe_hdr.exc_fragment || probe_hdr.exc_ip4_options || probe_hdr.exc_ip6_ext;
-  assign matched = probe_hdr.is_tcp || exception;
-  assign malformed = probe_hdr.malformed || probe_opt_malformed;
+  assign syn = probe_flags.tcp_flags[TCP_SYN];
+  assign ack = probe_flags.tcp_flags[TCP_ACK];
+  assign rst = probe_flags.tcp_flags[TCP_RST];
+  assign fin = probe_flags.tcp_flags[TCP_FIN];
+  assign exception = probe_flags.exc_fragment || probe_flags.exc_ip4_options || probe_flags.exc_ip6_ext;
+  assign matched = probe_flags.is_tcp || exception;
+  assign malformed = probe_flags.malformed || probe_opt_malformed;
 
   always_comb begin
     frame_s0 = '0;
     frame_s0.ack = ack;
     frame_s0.rst = rst;
     frame_s0.grace = probe_policy.grace;
-    frame_s0.check = probe_hdr.is_tcp && ack && !syn && !rst;
-    frame_s0.reaches_hit_row = probe_hdr.is_tcp && !malformed && !syn;
+    frame_s0.check = probe_flags.is_tcp && ack && !syn && !rst;
+    frame_s0.reaches_hit_row = probe_flags.is_tcp && !malformed && !syn;
     frame_s0.policy_index = matched ? probe_policy.index : UNMATCHED_INDEX;
 
     // frames outside the policy table behave as in mode off
@@ -114,7 +114,7 @@ module wt_verdict_classify #(
 
     frame_s0.settled = 1'b1;
     if (!matched) frame_s0.early = FORWARD_PASS;
-    else if (exception && probe_hdr.possible_syn)
+    else if (exception && probe_flags.possible_syn)
       frame_s0.early = outcome(ACT_DROP, CLASS_PASS, DROP_EXC_SYN);
     else if (exception) frame_s0.early = outcome(ACT_FORWARD, CLASS_EXCEPTION, DROP_NONE);
     else if (malformed) frame_s0.early = outcome(ACT_DROP, CLASS_PASS, DROP_MALFORMED);
@@ -209,14 +209,14 @@ module wt_verdict_classify #(
     decision_next = '0;
     decision_next.action = chosen.action;
     decision_next.drop = chosen.drop;
-    decision_next.meta.class_id = chosen.class_id;
-    decision_next.meta.monitor_action = monitor.action;
-    decision_next.meta.monitor_class = monitor.class_id;
-    decision_next.meta.monitor_drop = monitor.drop;
-    decision_next.meta.policy_index = frame_s2.policy_index;
-    decision_next.meta.cookie_valid = frame_s2.check && cookie_s2.valid;
-    decision_next.meta.option_field = cookie_s2.option_field;
-    decision_next.meta.mss = cookie_s2.mss;
+    decision_next.class_id = chosen.class_id;
+    decision_next.monitor_action = monitor.action;
+    decision_next.monitor_class = monitor.class_id;
+    decision_next.monitor_drop = monitor.drop;
+    decision_next.policy_index = frame_s2.policy_index;
+    decision_next.cookie_valid = frame_s2.check && cookie_s2.valid;
+    decision_next.option_field = cookie_s2.option_field;
+    decision_next.mss = cookie_s2.mss;
 
     events_next = '0;
     events_next.rx_frame = valid_s2;
@@ -250,9 +250,8 @@ module wt_verdict_classify #(
     decision_cookie <= cookie_s2.cookie;
   end
 
-  // only the flag and exception fields of the header are stored
-  logic unused_probe;
-  assign unused_probe = ^{probe_hdr, cookie_s2.epoch};
+  logic unused_epoch;
+  assign unused_epoch = ^cookie_s2.epoch;
 
   // arrival order
   a_hit_with_record :

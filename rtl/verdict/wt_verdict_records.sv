@@ -9,6 +9,8 @@ module wt_verdict_records #(
     parameter type hdr_t = wt_synp_pkg::wt_hdr_t,
     parameter type opt_t = wt_synp_pkg::wt_opt_t,
     parameter type policy_rsp_t = wt_synp_pkg::wt_policy_rsp_t,
+    parameter type frame_hdr_t = logic,
+    parameter type flags_t = logic,
     localparam int unsigned DIGEST_W = wt_synp_pkg::DIGEST_W
 ) (
     input  logic                       clk,
@@ -21,11 +23,11 @@ module wt_verdict_records #(
     input  opt_t                       opt,
     input  logic                       digest_valid,
     input  logic        [DIGEST_W-1:0] digest,
-    output hdr_t                       frame_hdr,
+    output frame_hdr_t                 frame_hdr,
     output opt_t                       frame_opt,
     output logic                       probe_valid,
     output logic        [DIGEST_W-1:0] probe_digest,
-    output hdr_t                       probe_hdr,
+    output flags_t                     probe_flags,
     output logic                       probe_opt_malformed,
     output policy_rsp_t                probe_policy
 );
@@ -42,25 +44,6 @@ module wt_verdict_records #(
 
   typedef logic [SLOT_W-1:0] slot_t;
 
-  // header fields the verdict and the SYN-ACK builder read
-  typedef struct packed {
-    logic is_tcp;
-    logic exc_fragment;
-    logic exc_ip4_options;
-    logic exc_ip6_ext;
-    logic possible_syn;
-    logic malformed;
-    logic [7:0] tcp_flags;
-    logic [31:0] seq;
-    logic [31:0] ack;
-    logic ip6;
-    logic [1:0] vlan_count;
-    logic [6:0] l3_offset;
-    logic [7:0] l4_offset;
-    logic [3:0] data_offset;
-    logic [15:0] l4_length;
-  } hdr_word_t;
-
   typedef struct packed {
     opt_t opt;
     policy_rsp_t policy;
@@ -69,14 +52,8 @@ module wt_verdict_records #(
   typedef struct packed {
     logic [DIGEST_W-1:0] digest;
     policy_rsp_t policy;
-    logic is_tcp;
-    logic exc_fragment;
-    logic exc_ip4_options;
-    logic exc_ip6_ext;
-    logic possible_syn;
-    logic hdr_malformed;
+    flags_t flags;
     logic opt_malformed;
-    logic [7:0] tcp_flags;
   } probe_word_t;
 
   slot_t slot;
@@ -87,8 +64,7 @@ module wt_verdict_records #(
   end
 
   // header record
-  hdr_word_t hdr_in;
-  hdr_word_t hdr_out;
+  frame_hdr_t hdr_in;
 
   assign hdr_in = '{
           is_tcp: hdr.is_tcp,
@@ -109,7 +85,7 @@ module wt_verdict_records #(
       };
 
   wt_ram_1r1w #(
-      .WIDTH($bits(hdr_word_t)),
+      .WIDTH($bits(frame_hdr_t)),
       .DEPTH(DEPTH)
   ) u_hdr_ram (
       .clk    (clk),
@@ -118,27 +94,8 @@ module wt_verdict_records #(
       .wr_data(hdr_in),
       .rd_en  (1'b1),
       .rd_addr(slot - slot_t'(HDR_LAG)),
-      .rd_data(hdr_out)
+      .rd_data(frame_hdr)
   );
-
-  always_comb begin
-    frame_hdr = '0;
-    frame_hdr.is_tcp = hdr_out.is_tcp;
-    frame_hdr.exc_fragment = hdr_out.exc_fragment;
-    frame_hdr.exc_ip4_options = hdr_out.exc_ip4_options;
-    frame_hdr.exc_ip6_ext = hdr_out.exc_ip6_ext;
-    frame_hdr.possible_syn = hdr_out.possible_syn;
-    frame_hdr.malformed = hdr_out.malformed;
-    frame_hdr.tcp_flags = hdr_out.tcp_flags;
-    frame_hdr.seq = hdr_out.seq;
-    frame_hdr.ack = hdr_out.ack;
-    frame_hdr.ip6 = hdr_out.ip6;
-    frame_hdr.vlan_count = hdr_out.vlan_count;
-    frame_hdr.l3_offset = hdr_out.l3_offset;
-    frame_hdr.l4_offset = hdr_out.l4_offset;
-    frame_hdr.data_offset = hdr_out.data_offset;
-    frame_hdr.l4_length = hdr_out.l4_length;
-  end
 
   // policy waits for the option record and shares its RAM
   logic policy_late_valid;
@@ -181,14 +138,16 @@ module wt_verdict_records #(
   assign probe_in = '{
           digest: digest,
           policy: opt_out.policy,
-          is_tcp: hdr_out.is_tcp,
-          exc_fragment: hdr_out.exc_fragment,
-          exc_ip4_options: hdr_out.exc_ip4_options,
-          exc_ip6_ext: hdr_out.exc_ip6_ext,
-          possible_syn: hdr_out.possible_syn,
-          hdr_malformed: hdr_out.malformed,
-          opt_malformed: opt_out.opt.malformed,
-          tcp_flags: hdr_out.tcp_flags
+          flags: '{
+              is_tcp: frame_hdr.is_tcp,
+              exc_fragment: frame_hdr.exc_fragment,
+              exc_ip4_options: frame_hdr.exc_ip4_options,
+              exc_ip6_ext: frame_hdr.exc_ip6_ext,
+              possible_syn: frame_hdr.possible_syn,
+              malformed: frame_hdr.malformed,
+              tcp_flags: frame_hdr.tcp_flags
+          },
+          opt_malformed: opt_out.opt.malformed
       };
 
   wt_ram_1r1w #(
@@ -213,17 +172,7 @@ module wt_verdict_records #(
   assign probe_digest = probe_out.digest;
   assign probe_policy = probe_out.policy;
   assign probe_opt_malformed = probe_out.opt_malformed;
-
-  always_comb begin
-    probe_hdr = '0;
-    probe_hdr.is_tcp = probe_out.is_tcp;
-    probe_hdr.exc_fragment = probe_out.exc_fragment;
-    probe_hdr.exc_ip4_options = probe_out.exc_ip4_options;
-    probe_hdr.exc_ip6_ext = probe_out.exc_ip6_ext;
-    probe_hdr.possible_syn = probe_out.possible_syn;
-    probe_hdr.malformed = probe_out.hdr_malformed;
-    probe_hdr.tcp_flags = probe_out.tcp_flags;
-  end
+  assign probe_flags = probe_out.flags;
 
   logic unused_hdr;
   assign unused_hdr = ^{hdr.is_ip, hdr.ports_valid, hdr.src_addr, hdr.dst_addr, hdr.src_port,
