@@ -56,7 +56,22 @@ module wt_host_fifo_formal_dut #(
   );
 
   // probes
+  // The RAM keeps the metadata without index and fingerprint, so the entry
+  // is compared in the form Host RX shows it.
+  wt_synp_pkg::wt_host_meta_t shown_meta;
+
+  always_comb begin
+    shown_meta = '0;
+    if (u_fifo.write_entry.last) begin
+      shown_meta = u_fifo.write_meta;
+      shown_meta.index = wt_synp_pkg::wt_digest_index(u_fifo.write_meta.digest);
+      shown_meta.fp = wt_synp_pkg::wt_digest_fp(u_fifo.write_meta.digest);
+    end
+  end
+
   assign accept = u_fifo.accept;
-  assign write_entry = u_fifo.write_entry;
+  assign write_entry = {
+    shown_meta, u_fifo.write_entry.last, u_fifo.write_entry.keep, u_fifo.write_entry.data
+  };
 
 endmodule

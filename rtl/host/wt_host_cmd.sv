@@ -101,35 +101,55 @@ module wt_host_cmd #(
   );
 
   // completions, internal ones dropped
+  typedef struct packed {
+    logic [3:0] opcode;
+    logic [3:0] status;
+    logic [TAG_W-1:0] tag;
+    logic [FP_W-1:0] fp;
+    logic [INDEX_W-1:0] index;
+  } cpl_entry_t;
+
   logic cpl_in_ready;
   logic [CPL_COUNT_W-1:0] cpl_count;
+  cpl_entry_t cpl_in;
+  cpl_entry_t cpl_entry;
   cmd_word_t cpl_word;
-
-  always_comb begin
-    cpl_word = '0;
-    cpl_word.opcode = filt_cpl.opcode;
-    cpl_word.zero_high[11:8] = filt_cpl.status;
-    cpl_word.tag = filt_cpl.tag;
-    cpl_word.fp = filt_cpl.fp;
-    cpl_word.index = filt_cpl.index;
-  end
 
   assign filt_cpl_ready = cpl_in_ready;
 
+  assign cpl_in = '{
+          opcode: filt_cpl.opcode,
+          status: filt_cpl.status,
+          tag: filt_cpl.tag,
+          fp: filt_cpl.fp,
+          index: filt_cpl.index
+      };
+
   wt_fifo #(
-      .T    (logic [CMD_W-1:0]),
+      .T    (cpl_entry_t),
       .DEPTH(CFG.cpl_fifo_depth)
   ) u_cpl_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (filt_cpl_valid && !filt_cpl.internal),
       .in_ready (cpl_in_ready),
-      .in_data  (CMD_W'(cpl_word)),
+      .in_data  (cpl_in),
       .out_valid(cpl_tvalid),
       .out_ready(cpl_tready),
-      .out_data (cpl_tdata),
+      .out_data (cpl_entry),
       .count    (cpl_count)
   );
+
+  always_comb begin
+    cpl_word = '0;
+    cpl_word.opcode = cpl_entry.opcode;
+    cpl_word.zero_high[11:8] = cpl_entry.status;
+    cpl_word.tag = cpl_entry.tag;
+    cpl_word.fp = cpl_entry.fp;
+    cpl_word.index = cpl_entry.index;
+  end
+
+  assign cpl_tdata = CMD_W'(cpl_word);
 
   // assertions
   a_cmd_full :

@@ -32,15 +32,31 @@ module wt_host_fifo #(
   localparam int unsigned COUNT_W = PTR_W + 1;
   localparam int unsigned LATENCY = CFG.fwd_latency - T_STEER;
   localparam int unsigned HOLD = LATENCY - 2;
-  localparam int unsigned ENTRY_W = META_W + 1 + KEEP_W + DATA_W;
   localparam int unsigned BYTE_POS_W = $clog2(KEEP_W);
   localparam int unsigned BEATS_W = 9;
   localparam int unsigned BEAT_INDEX_W = BEATS_W - 1;
   localparam logic [14:0] MIN_FRAME = 15'd64;
   localparam logic [14:0] MAX_FRAME = 15'd16384;
 
+  // Index and fingerprint follow from the digest, so the RAM leaves them out.
   typedef struct packed {
-    logic [META_W-1:0] user;
+    wt_class_e class_id;
+    wt_action_e monitor_action;
+    wt_class_e monitor_class;
+    wt_drop_e monitor_drop;
+    logic [POLICY_IDX_W-1:0] policy_index;
+    logic [DIGEST_W-1:0] digest;
+    logic cookie_valid;
+    logic [OPTION_FIELD_W-1:0] option_field;
+    logic [15:0] mss;
+    logic ip_csum_bad;
+    logic tcp_csum_bad;
+    logic mac_error;
+    logic cut;
+  } stored_meta_t;
+
+  typedef struct packed {
+    stored_meta_t user;
     logic last;
     logic [KEEP_W-1:0] keep;
     logic [DATA_W-1:0] data;
@@ -48,7 +64,6 @@ module wt_host_fifo #(
 
   typedef struct packed {
     logic [BEAT_INDEX_W-1:0] index;
-    logic [KEEP_W-1:0] keep;
     logic partial;
     logic [BYTE_POS_W-1:0] bytes;
   } cut_t;
@@ -67,14 +82,12 @@ module wt_host_fifo #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       max_beats_q <= BEATS_W'(MIN_FRAME >> BYTE_POS_W);
-      cut_q <= '{index: '0, keep: '1, partial: 1'b0, bytes: '0};
+      cut_q <= '{index: '0, partial: 1'b0, bytes: '0};
     end else begin
-      max_beats_q <= BEATS_W'((frame_len_limit + 15'(KEEP_W - 1)) >> BYTE_POS_W);
-      cut_q.index <= BEAT_INDEX_W'(((frame_len_limit + 15'(KEEP_W - 1)) >> BYTE_POS_W) - 15'd1);
+      max_beats_q   <= BEATS_W'((frame_len_limit + 15'(KEEP_W - 1)) >> BYTE_POS_W);
+      cut_q.index   <= BEAT_INDEX_W'(((frame_len_limit + 15'(KEEP_W - 1)) >> BYTE_POS_W) - 15'd1);
       cut_q.partial <= (frame_len_limit[BYTE_POS_W-1:0] != '0);
-      cut_q.bytes <= frame_len_limit[BYTE_POS_W-1:0];
-      cut_q.keep <= (frame_len_limit[BYTE_POS_W-1:0] == '0) ? '1 :
-          (KEEP_W'(1) << frame_len_limit[BYTE_POS_W-1:0]) - KEEP_W'(1);
+      cut_q.bytes   <= frame_len_limit[BYTE_POS_W-1:0];
     end
   end
 
@@ -89,6 +102,7 @@ module wt_host_fifo #(
   logic accept;
   logic [BEAT_INDEX_W-1:0] beat_index;
   cut_t cut;
+  logic [KEEP_W-1:0] cut_keep;
   logic over;
   logic write_last;
   meta_t write_meta;
@@ -100,6 +114,10 @@ module wt_host_fifo #(
   assign accept = fwd_valid && (fwd_sof ? room : frame_open_q);
   assign beat_index = fwd_sof ? '0 : beat_index_q;
   assign cut = fwd_sof ? cut_q : frame_cut_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < KEEP_W; i++) cut_keep[i] = !cut.partial || (i < cut.bytes);
+  end
   assign over = (beat_index == cut.index) &&
       (!fwd_beat.last || (cut.partial && fwd_beat.keep[cut.bytes]));
   assign write_last = fwd_beat.last || over;
@@ -114,16 +132,33 @@ module wt_host_fifo #(
       write_meta.mac_error = 1'b0;
     end
     write_entry.data = fwd_beat.data;
-    write_entry.keep = over ? (fwd_beat.keep & cut.keep) : fwd_beat.keep;
+    write_entry.keep = over ? (fwd_beat.keep & cut_keep) : fwd_beat.keep;
     write_entry.last = write_last;
-    write_entry.user = write_last ? META_W'(write_meta) : '0;
+    write_entry.user = '0;
+    if (write_last) begin
+      write_entry.user = '{
+          class_id: write_meta.class_id,
+          monitor_action: write_meta.monitor_action,
+          monitor_class: write_meta.monitor_class,
+          monitor_drop: write_meta.monitor_drop,
+          policy_index: write_meta.policy_index,
+          digest: write_meta.digest,
+          cookie_valid: write_meta.cookie_valid,
+          option_field: write_meta.option_field,
+          mss: write_meta.mss,
+          ip_csum_bad: write_meta.ip_csum_bad,
+          tcp_csum_bad: write_meta.tcp_csum_bad,
+          mac_error: write_meta.mac_error,
+          cut: write_meta.cut
+      };
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_open_q <= 1'b0;
       beat_index_q <= '0;
-      frame_cut_q  <= '{index: '0, keep: '1, partial: 1'b0, bytes: '0};
+      frame_cut_q  <= '{index: '0, partial: 1'b0, bytes: '0};
     end else if (fwd_valid) begin
       frame_open_q <= accept && !write_last;
       beat_index_q <= beat_index + BEAT_INDEX_W'(1);
@@ -139,6 +174,7 @@ module wt_host_fifo #(
   logic advance;
   logic read;
   entry_t read_entry;
+  meta_t read_meta;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) write_ptr_q <= '0;
@@ -174,7 +210,7 @@ module wt_host_fifo #(
   end
 
   wt_ram_1r1w #(
-      .WIDTH(ENTRY_W),
+      .WIDTH($bits(entry_t)),
       .DEPTH(DEPTH)
   ) u_ram (
       .clk    (clk),
@@ -190,11 +226,32 @@ module wt_host_fifo #(
   assign host_rx_tdata  = read_entry.data;
   assign host_rx_tkeep  = read_entry.keep;
   assign host_rx_tlast  = read_entry.last;
-  assign host_rx_tuser  = read_entry.user;
+
+  // the stored fields are zero on other beats, so only the fingerprint needs the gate
+  always_comb begin
+    read_meta = '0;
+    read_meta.class_id = read_entry.user.class_id;
+    read_meta.monitor_action = read_entry.user.monitor_action;
+    read_meta.monitor_class = read_entry.user.monitor_class;
+    read_meta.monitor_drop = read_entry.user.monitor_drop;
+    read_meta.policy_index = read_entry.user.policy_index;
+    read_meta.digest = read_entry.user.digest;
+    read_meta.index = wt_digest_index(read_entry.user.digest);
+    read_meta.fp = read_entry.last ? wt_digest_fp(read_entry.user.digest) : '0;
+    read_meta.cookie_valid = read_entry.user.cookie_valid;
+    read_meta.option_field = read_entry.user.option_field;
+    read_meta.mss = read_entry.user.mss;
+    read_meta.ip_csum_bad = read_entry.user.ip_csum_bad;
+    read_meta.tcp_csum_bad = read_entry.user.tcp_csum_bad;
+    read_meta.mac_error = read_entry.user.mac_error;
+    read_meta.cut = read_entry.user.cut;
+  end
+
+  assign host_rx_tuser = META_W'(read_meta);
 
   // MAC error travels in the metadata, not in the beat
   logic unused_user;
-  assign unused_user = fwd_beat.user;
+  assign unused_user = ^{fwd_beat.user, write_meta.index, write_meta.fp};
 
   // counter events
   always_ff @(posedge clk or negedge rst_n) begin
