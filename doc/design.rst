@@ -106,20 +106,44 @@ Verdict and delay line
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Parse records wait in 64-deep 1R1W RAMs indexed by the arrival cycle rather
-than in flop pipelines. The classification table is one registered stage
-after the cookie result, with the pending table compared the cycle before
-and a bypass for an entry written in the same cycle. The pending table
-stores the member of the bucket pair whose group bit is clear, so one
-compare per entry covers both members. Beats wait in a 64-deep RAM and are
-steered at cycle 60 with the frame's decision, and each frame's status
-joins its TLAST beat there.
+than in flop pipelines. Only the header fields that a later stage reads go
+into them, and the classification stage gets just the flag bits. The
+classification table is one registered stage after the cookie result, with
+the pending table compared the cycle before and a bypass for an entry
+written in the same cycle. Beats wait in a 64-deep RAM and are steered at
+cycle 60 with the frame's decision. The frame status travels beside them as
+three error bits in a shift register, and the TLAST beat picks them up when
+it leaves.
+
+The pending table is a 32-entry CAM. Each entry stores the member of its
+bucket pair whose group bit is clear, so one compare covers both members.
+New entries go round a ring, so the slot being written always holds the
+oldest entry and no search for a free or old slot is needed. We used to
+keep a 32-bit write time per entry and expire from the head of the ring,
+which cost more than the rest of the verdict together. Now every entry has a
+3-bit age that counts ticks of one shared prescaler, a quarter of
+``PENDING_AGE`` each, and drops out by itself at its fifth tick. The price is
+that an entry lives up to a quarter of ``PENDING_AGE`` longer than asked.
+
+An insert compares its key against all entries once, in the cycle after
+the filter reports it, and sends the slot number down a 31-cycle shift
+register. Because the slot may be rewritten in the meantime, every slot has
+a write count (one bit with 32 entries) and the removal only applies when
+the count still matches. A full table can rewrite a slot at most once in
+that window, since the ring needs 32 writes to come back to it.
 
 Host unit, SYN-ACK builder and arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The host FIFO writes each admitted beat at once, and its read side follows
 the write pointer two cycles late, which gives the fixed 4 cycles from the
-steering stage to Host RX. The builder rewrites the SYN's first two beats
+steering stage to Host RX. The metadata is kept only on TLAST beats, without
+index and fingerprint, which the read side takes from the digest. The cut
+position is kept as a beat number and a byte count, and the TKEEP mask of
+the cut beat is decoded from the count. The command and completion FIFOs
+are 16 flop entries each with one-hot pointers. In the RAM wrapper they
+would stay in flops, and a binary read mux over flops cost more than the
+one-hot AND-OR select. The builder rewrites the SYN's first two beats
 in the cycle after its first beat, with every output byte an AND-OR of a
 few one-hot candidates decoded once from the six header layouts. It writes
 the SYN-ACK's bytes into the queue in that cycle, and the bytes that can
