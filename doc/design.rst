@@ -137,8 +137,12 @@ Host unit, SYN-ACK builder and arbiter
 
 The host FIFO writes each admitted beat at once, and its read side follows
 the write pointer two cycles late, which gives the fixed 4 cycles from the
-steering stage to Host RX. The metadata is kept only on TLAST beats, without
-index and fingerprint, which the read side takes from the digest. The cut
+steering stage to Host RX. The 256 beats sit in two 128-deep RAMs (one row
+of macros each), split by the top address bit, and a registered one-hot
+select picks the half that was read last. With one RAM of 256 words the
+wrapper's row mux came out as two gates a bit. The metadata is kept only on
+TLAST beats, without index and fingerprint, which the read side takes from
+the digest. The cut
 position is kept as a beat number and a byte count, and the TKEEP mask of
 the cut beat is decoded from the count. The command and completion FIFOs
 are 16 flop entries each with one-hot pointers. In the RAM wrapper they

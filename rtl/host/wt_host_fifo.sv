@@ -209,23 +209,43 @@ module wt_host_fifo #(
     end
   end
 
-  wt_ram_1r1w #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(DEPTH)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (accept),
-      .wr_addr(write_ptr_q[PTR_W-1:0]),
-      .wr_data(write_entry),
-      .rd_en  (read),
-      .rd_addr(read_ptr_q[PTR_W-1:0]),
-      .rd_data(read_entry)
-  );
+  // two half RAMs
+  // Each half fits one row of macros, and a registered one-hot half select
+  // lets the read mux map to one AND-OR gate a bit.
+  localparam int unsigned HALF_DEPTH = DEPTH / 2;
+  localparam int unsigned HALF_PTR_W = PTR_W - 1;
+  localparam int unsigned ENTRY_W = $bits(entry_t);
+
+  logic [1:0] read_half_q;
+  entry_t half_entry[2];
+
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    wt_ram_1r1w #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(HALF_DEPTH)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (accept && write_ptr_q[PTR_W-1] == 1'(half)),
+        .wr_addr(write_ptr_q[HALF_PTR_W-1:0]),
+        .wr_data(write_entry),
+        .rd_en  (read && read_ptr_q[PTR_W-1] == 1'(half)),
+        .rd_addr(read_ptr_q[HALF_PTR_W-1:0]),
+        .rd_data(half_entry[half])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_half_q <= 2'b01;
+    else if (read) read_half_q <= read_ptr_q[PTR_W-1] ? 2'b10 : 2'b01;
+  end
+
+  assign read_entry = (half_entry[0] & {ENTRY_W{read_half_q[0]}}) |
+      (half_entry[1] & {ENTRY_W{read_half_q[1]}});
 
   assign host_rx_tvalid = out_valid_q;
-  assign host_rx_tdata  = read_entry.data;
-  assign host_rx_tkeep  = read_entry.keep;
-  assign host_rx_tlast  = read_entry.last;
+  assign host_rx_tdata = read_entry.data;
+  assign host_rx_tkeep = read_entry.keep;
+  assign host_rx_tlast = read_entry.last;
 
   // the stored fields are zero on other beats, so only the fingerprint needs the gate
   always_comb begin
@@ -274,6 +294,8 @@ module wt_host_fifo #(
   end
 
   // assertions
+  a_half_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(read_half_q));
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> int'(used_q) < DEPTH);
   a_used_bound :
