@@ -8,7 +8,7 @@ module wt_state_bits_tb;
   localparam int unsigned TILE_BITS = 2048 * 39;
   localparam int unsigned TILES = 2 * BANKS_PER_GROUP * 3;
   localparam int unsigned ENTRY_W = INDEX_W + FP_W;
-  localparam int unsigned PENDING_STAMP_W = 32;
+  localparam int unsigned PENDING_STAMP_W = 4;
 
   initial begin
     longint unsigned buckets;
@@ -21,7 +21,8 @@ module wt_state_bits_tb;
     buckets = longint'(1) << CFG.index_w;
     slot_bits = buckets * SLOTS * FP_W;
 
-    // stash entries with valid bits, victim register, pending entries with valid bits and stamps
+    // stash entries with valid bits, victim register, pending entries with valid
+    // bits, 3-bit ages and the insert hold bit
     side_bits = CFG.stash_entries * (ENTRY_W + 1) + (ENTRY_W + 1) +
         CFG.pending_entries * (ENTRY_W + 1 + PENDING_STAMP_W);
     connections = longint'(OCCUPANCY * real'(buckets * SLOTS));
