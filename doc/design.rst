@@ -126,8 +126,14 @@ the SYN-ACK's bytes into the queue in that cycle, and the bytes that can
 hold a checksum into a second queue RAM one cycle later, once the sums are
 folded. The SYN-ACK then waits until its SYN's status has arrived. The TCP checksum of the SYN-ACK is computed over
 its new header and pseudo-header, which is exact because the SYN-ACK has no
-payload. The IPv4 header checksum is updated incrementally. The arbiter
-grants at frame boundaries with a two-entry skid buffer in front of MAC TX.
+payload. The IPv4 header checksum is updated incrementally.
+
+The arbiter grants at frame boundaries and keeps the outgoing beat in one
+register, which takes a new beat whenever MAC TX takes the old one. The
+ready of Host TX and of the builder queue therefore follows
+``mac_tx_tready`` through a few gates. A two-entry skid buffer would
+register that path as well, but costs another 578 flops and the mux in
+front of them.
 
 Register unit
 ~~~~~~~~~~~~~

@@ -2,7 +2,8 @@
 // ARB_WEIGHT SYN-ACKs have gone out since the last host frame, and Host TX
 // otherwise, and the winner keeps MAC TX until its TLAST. The grant is formed from
 // the current valids, so the next frame follows the last beat without an idle
-// cycle, and a skid buffer registers the outputs and the ready path.
+// cycle. One register holds the outgoing beat, and it takes a new one whenever
+// MAC TX takes the old one.
 module wt_tx_arbiter #(
     parameter type beat_t = wt_synp_pkg::wt_beat_t
 ) (
@@ -36,8 +37,8 @@ module wt_tx_arbiter #(
     beat_t beat;
   } slot_t;
 
-  // Ports stay closed for the first cycle after reset because the skid
-  // buffer looks ready while rst_n is low.
+  // Ports stay closed for the first cycle after reset because the empty
+  // output register looks ready while rst_n is low.
   logic active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -94,24 +95,16 @@ module wt_tx_arbiter #(
     end
   end
 
-  // output skid buffer
-  // Each register loads an AND-OR of one-hot selects, which maps to fewer
-  // gates than the equivalent chain of muxes.
+  // output register
+  // The register loads an AND-OR of one-hot selects, which maps to fewer gates
+  // than the equivalent chain of muxes. Its ready path is combinational from
+  // MAC TX, so a stalled beat never needs a second slot.
   slot_t host_slot;
   slot_t synack_slot;
-  slot_t main_q;
-  slot_t skid_q;
-  logic  main_valid_q;
-  logic  skid_valid_q;
+  slot_t out_q;
+  logic  out_valid_q;
   logic  in_fire;
-  logic  drain;
-  logic  main_from_skid;
-  logic  main_from_host;
-  logic  main_from_synack;
-  logic  main_hold;
-  logic  skid_from_host;
-  logic  skid_from_synack;
-  logic  skid_hold;
+  logic  out_hold;
 
   always_comb begin
     host_slot = '0;
@@ -126,61 +119,32 @@ module wt_tx_arbiter #(
     synack_slot.beat.last = synack_beat.last;
   end
 
-  assign in_fire = take_host || take_synack;
-  assign in_ready = !skid_valid_q;
-  assign drain = !main_valid_q || mac_tx_tready;
-
-  assign main_from_skid = drain && skid_valid_q;
-  assign main_from_host = drain && !skid_valid_q && take_host;
-  assign main_from_synack = drain && !skid_valid_q && take_synack;
-  assign main_hold = !(main_from_skid || main_from_host || main_from_synack);
-  assign skid_from_host = !drain && take_host;
-  assign skid_from_synack = !drain && take_synack;
-  assign skid_hold = !(skid_from_host || skid_from_synack);
+  assign in_ready = !out_valid_q || mac_tx_tready;
+  assign in_fire  = take_host || take_synack;
+  assign out_hold = !in_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      main_valid_q <= 1'b0;
-      skid_valid_q <= 1'b0;
-    end else if (drain) begin
-      main_valid_q <= skid_valid_q || in_fire;
-      skid_valid_q <= 1'b0;
-    end else if (in_fire) begin
-      skid_valid_q <= 1'b1;
-    end
+    if (!rst_n) out_valid_q <= 1'b0;
+    else if (in_ready) out_valid_q <= in_fire;
   end
 
   always_ff @(posedge clk) begin
-    main_q <= ({$bits(
-        slot_t
-    ) {main_from_skid}} & skid_q) | ({$bits(
-        slot_t
-    ) {main_from_host}} & host_slot) | ({$bits(
-        slot_t
-    ) {main_from_synack}} & synack_slot) | ({$bits(
-        slot_t
-    ) {main_hold}} & main_q);
-    skid_q <= ({$bits(
-        slot_t
-    ) {skid_from_host}} & host_slot) | ({$bits(
-        slot_t
-    ) {skid_from_synack}} & synack_slot) | ({$bits(
-        slot_t
-    ) {skid_hold}} & skid_q);
+    out_q <= ({$bits(slot_t) {take_host}} & host_slot) |
+        ({$bits(slot_t) {take_synack}} & synack_slot) | ({$bits(slot_t) {out_hold}} & out_q);
   end
 
-  assign mac_tx_tvalid = main_valid_q;
-  assign mac_tx_tdata  = main_q.beat.data;
-  assign mac_tx_tkeep  = main_q.beat.keep;
-  assign mac_tx_tlast  = main_q.beat.last;
+  assign mac_tx_tvalid = out_valid_q;
+  assign mac_tx_tdata  = out_q.beat.data;
+  assign mac_tx_tkeep  = out_q.beat.keep;
+  assign mac_tx_tlast  = out_q.beat.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) synack_sent <= 1'b0;
-    else synack_sent <= main_valid_q && mac_tx_tready && main_q.synack && main_q.beat.last;
+    else synack_sent <= out_valid_q && mac_tx_tready && out_q.synack && out_q.beat.last;
   end
 
   logic unused_user;
-  assign unused_user = main_q.beat.user ^ synack_beat.user;
+  assign unused_user = out_q.beat.user ^ synack_beat.user;
 
   // assertions
   a_one_source :
@@ -189,8 +153,8 @@ module wt_tx_arbiter #(
   assert property (@(posedge clk) disable iff (!rst_n) owner_q == OWNER_HOST |-> !take_synack);
   a_synack_frame_whole :
   assert property (@(posedge clk) disable iff (!rst_n) owner_q == OWNER_SYNACK |-> !take_host);
-  a_skid_only_stalled :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> main_valid_q);
+  a_take_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) in_fire |-> in_ready);
   a_mac_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       mac_tx_tvalid && !mac_tx_tready |=> mac_tx_tvalid && $stable(
