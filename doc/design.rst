@@ -80,6 +80,17 @@ tables once, at its input, and carries only the selected key's effect in the
 SipHash state, so a rollover in mid-pipeline changes nothing for a packet
 already inside. The MSS index search runs beside the first stages.
 
+A few details save area in both. The initial v2 differs from the initial v0
+only in constant bits, so the load stage keeps three lanes and derives v2
+with inverters. The last half-round is folded as it is computed. Its sum
+v0 + v3 lands in both v0 and v3 and cancels in the fold, so we never form
+it, and v0 of the stage before has no reader left. The cookie keeps only the
+22 MAC bits of that fold. The flow hasher has one cycle to spare under
+``L_HASH``, which we spend as a 64-bit register after the fold, the narrowest
+point of the pipeline. We keep the load stage. Merging it into the first
+half-round removes 192 flops, but synthesis then maps that stage to far more
+logic, and the hasher alone came out about 2,500 cells larger.
+
 Cuckoo filter
 ~~~~~~~~~~~~~
 

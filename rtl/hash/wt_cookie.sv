@@ -75,12 +75,13 @@ module wt_cookie #(
   mss_node_t [PAIRS-1:0] pair_q;
   logic [MSS_IDX_W-1:0] best_index;
   logic [MSS_W-1:0] best_value;
-  wt_siphash_state_t state[STAGES+1];
-  logic stage_valid[STAGES+1];
+  wt_siphash_state_t state[STAGES];
+  logic stage_valid[STAGES];
+  logic last_valid;
   side_t side[STAGES+1];
   logic [LANE_W-1:0] digest_line[HALF_ROUNDS_PER_WORD];
   logic [ISN_W-1:0] isn_line[COMPRESS_STAGES];
-  logic [MAC_W-1:0] mac;
+  logic [MAC_W-1:0] mac_q;
   rsp_t rsp;
   logic rsp_valid;
 
@@ -128,8 +129,19 @@ module wt_cookie #(
   end
 
   // load
+  // The initial v2 is v0 with other constant bits, so one register serves both.
+  wt_siphash_state_t init_state;
+  logic [LANE_W-1:0] load_v0;
+  logic [LANE_W-1:0] load_v1;
+  logic [LANE_W-1:0] load_v3;
+
+  assign init_state = wt_siphash_init(cookie_key, in_req.digest);
+  assign state[0]   = '{v0: load_v0, v1: load_v1, v2: load_v0 ^ INIT_V0 ^ INIT_V2, v3: load_v3};
+
   always_ff @(posedge clk) begin
-    state[0] <= wt_siphash_init(cookie_key, in_req.digest);
+    load_v0 <= init_state.v0;
+    load_v1 <= init_state.v1;
+    load_v3 <= init_state.v3;
     digest_line[0] <= in_req.digest;
     isn_line[0] <= isn;
     side[0] <= '{check: in_req.check_cookie, epoch: epoch, cookie: cookie, mss: '0};
@@ -167,7 +179,7 @@ module wt_cookie #(
   end
 
   // half-rounds
-  for (genvar h = 1; h <= STAGES; h++) begin : g_round
+  for (genvar h = 1; h < STAGES; h++) begin : g_round
     wt_siphash_state_t mix;
 
     if (h == HALF_ROUNDS_PER_WORD) begin : g_second_word
@@ -199,14 +211,30 @@ module wt_cookie #(
     );
   end
 
-  // MAC and response
-  assign mac = state[STAGES].v0[LANE_W-1-:MAC_W] ^ state[STAGES].v1[LANE_W-1-:MAC_W]
-      ^ state[STAGES].v2[LANE_W-1-:MAC_W] ^ state[STAGES].v3[LANE_W-1-:MAC_W];
+  // last half-round, folded straight into the MAC
+  logic [LANE_W-1:0] last_fold;
+
+  assign last_fold = wt_siphash_last_fold(
+      state[STAGES-1].v1, state[STAGES-1].v2, state[STAGES-1].v3
+  );
 
   always_ff @(posedge clk) begin
+    mac_q <= last_fold[LANE_W-1-:MAC_W];
+  end
+
+  logic unused_state;
+  assign unused_state = ^{init_state.v2, last_fold[LANE_W-MAC_W-1:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_valid <= 1'b0;
+    else last_valid <= stage_valid[STAGES-1];
+  end
+
+  // response
+  always_ff @(posedge clk) begin
     rsp.cookie <= side[STAGES].check ? side[STAGES].cookie
-                                     : {mac, side[STAGES].cookie[OPTION_FIELD_W-1:0]};
-    rsp.valid <= side[STAGES].check && (mac == side[STAGES].cookie[COOKIE_W-1-:MAC_W]);
+                                     : {mac_q, side[STAGES].cookie[OPTION_FIELD_W-1:0]};
+    rsp.valid <= side[STAGES].check && (mac_q == side[STAGES].cookie[COOKIE_W-1-:MAC_W]);
     rsp.option_field <= side[STAGES].cookie[OPTION_FIELD_W-1:0];
     rsp.mss <= side[STAGES].mss;
     rsp.epoch <= side[STAGES].epoch;
@@ -214,7 +242,7 @@ module wt_cookie #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rsp_valid <= 1'b0;
-    else rsp_valid <= stage_valid[STAGES];
+    else rsp_valid <= last_valid;
   end
 
   // pad to L_COOKIE

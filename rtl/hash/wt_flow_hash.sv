@@ -1,9 +1,10 @@
 // Keyed SipHash-2-4 of the 36-byte flow message, one flow every cycle.
 //
-// The load stage turns key and flow into the initial state, 28 half-round
-// stages follow (four per message word, then eight for finalization) and a
-// last stage folds the four lanes into the digest. Each message word rides
-// along only until the half-round that absorbs it into v0.
+// The load stage turns key and flow into the initial state and 28 half-round
+// stages follow (four per message word, then eight for finalization). The last
+// one folds the four lanes into the digest as it goes, and a plain register pads
+// the digest to L_HASH. Each message word rides along only until the half-round
+// that absorbs it into v0.
 module wt_flow_hash #(
     parameter type flow_t = wt_synp_pkg::wt_flow_t
 ) (
@@ -23,12 +24,16 @@ module wt_flow_hash #(
   localparam int unsigned WORDS = wt_siphash_words(MESSAGE_BYTES);
   localparam int unsigned COMPRESS_STAGES = WORDS * HALF_ROUNDS_PER_WORD;
   localparam int unsigned STAGES = COMPRESS_STAGES + FINAL_HALF_ROUNDS;
-  localparam int unsigned LATENCY = STAGES + 2;
+  localparam int unsigned OUTPUT_DELAY = L_HASH - STAGES - 1;
 
   logic [MESSAGE_BYTES*8-1:0] message;
   logic [WORDS-1:0][LANE_W-1:0] words;
-  wt_siphash_state_t state[STAGES+1];
-  logic stage_valid[STAGES+1];
+  wt_siphash_state_t state[STAGES];
+  logic stage_valid[STAGES];
+  wt_siphash_state_t init_state;
+  logic [LANE_W-1:0] load_v0;
+  logic [LANE_W-1:0] load_v1;
+  logic [LANE_W-1:0] load_v3;
 
   // message words, first byte on the wire lowest
   assign message = in_flow;
@@ -42,9 +47,18 @@ module wt_flow_hash #(
   end
 
   // load
+  // The initial v2 is v0 with other constant bits, so one register serves both.
+  assign init_state = wt_siphash_init(key, words[0]);
+  assign state[0]   = '{v0: load_v0, v1: load_v1, v2: load_v0 ^ INIT_V0 ^ INIT_V2, v3: load_v3};
+
   always_ff @(posedge clk) begin
-    state[0] <= wt_siphash_init(key, words[0]);
+    load_v0 <= init_state.v0;
+    load_v1 <= init_state.v1;
+    load_v3 <= init_state.v3;
   end
+
+  logic unused_init;
+  assign unused_init = ^init_state.v2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) stage_valid[0] <= 1'b0;
@@ -63,7 +77,7 @@ module wt_flow_hash #(
   end
 
   // half-rounds
-  for (genvar h = 1; h <= STAGES; h++) begin : g_round
+  for (genvar h = 1; h < STAGES; h++) begin : g_round
     localparam int unsigned WORD = h / HALF_ROUNDS_PER_WORD - 1;
     wt_siphash_state_t mix;
 
@@ -88,18 +102,28 @@ module wt_flow_hash #(
     );
   end
 
-  // output
+  // last half-round and fold
+  logic [OUTPUT_DELAY:0][DIGEST_W-1:0] digest_line;
+  logic [OUTPUT_DELAY:0] valid_line;
+
   always_ff @(posedge clk) begin
-    out_digest <= wt_siphash_fold(state[STAGES]);
+    digest_line[0] <= wt_siphash_last_fold(
+        state[STAGES-1].v1, state[STAGES-1].v2, state[STAGES-1].v3
+    );
+    for (int s = 1; s <= OUTPUT_DELAY; s++) digest_line[s] <= digest_line[s-1];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_valid <= 1'b0;
-    else out_valid <= stage_valid[STAGES];
+    if (!rst_n) valid_line <= '0;
+    else valid_line <= {valid_line[OUTPUT_DELAY-1:0], stage_valid[STAGES-1]};
   end
 
-  if (LATENCY != L_HASH) begin : g_latency_check
-    $error("wt_flow_hash latency %0d does not match L_HASH", LATENCY);
+  assign out_valid  = valid_line[OUTPUT_DELAY];
+  assign out_digest = digest_line[OUTPUT_DELAY];
+
+  // The fold assumes the last half-round is a second half.
+  if (STAGES % 2 != 0 || L_HASH < STAGES + 2) begin : g_shape_check
+    $error("wt_flow_hash needs an even stage count and L_HASH of at least %0d", STAGES + 2);
   end
 
   // latency and known values

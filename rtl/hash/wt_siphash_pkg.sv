@@ -43,8 +43,15 @@ package wt_siphash_pkg;
     return state;
   endfunction
 
-  function automatic logic [LANE_W-1:0] wt_siphash_fold(input wt_siphash_state_t state);
-    return state.v0 ^ state.v1 ^ state.v2 ^ state.v3;
+  // Fold of the state after one more second half-round. The sum v0 + v3 lands
+  // in both v0 and v3 and cancels in the fold, so v0 is not needed at all.
+  function automatic logic [LANE_W-1:0] wt_siphash_last_fold(
+      input logic [LANE_W-1:0] v1, input logic [LANE_W-1:0] v2, input logic [LANE_W-1:0] v3);
+    logic [LANE_W-1:0] sum_b;
+    logic [LANE_W-1:0] lanes;
+    sum_b = v2 + v1;
+    lanes = wt_siphash_rotl(v1, 17) ^ wt_siphash_rotl(v3, 21);
+    return lanes ^ sum_b ^ wt_siphash_rotl(sum_b, 32);
   endfunction
 
 endpackage
