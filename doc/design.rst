@@ -137,7 +137,11 @@ the SYN-ACK's bytes into the queue in that cycle, and the bytes that can
 hold a checksum into a second queue RAM one cycle later, once the sums are
 folded. The SYN-ACK then waits until its SYN's status has arrived. The TCP checksum of the SYN-ACK is computed over
 its new header and pseudo-header, which is exact because the SYN-ACK has no
-payload. The IPv4 header checksum is updated incrementally.
+payload. The TCP sum is a carry-save tree of 51 words with end-around
+carry. A register cuts it after three levels, at 16 words, and the rest of
+the tree runs in the cycle of the late bytes together with the fold, so the
+window cycle holds only the rewrite and the first levels. The IPv4 header
+checksum is updated incrementally.
 
 The arbiter grants at frame boundaries and keeps the outgoing beat in one
 register, which takes a new beat whenever MAC TX takes the old one. The

@@ -474,8 +474,12 @@ module wt_synack_build #(
   // carry-save trees, end-around carry
   localparam int unsigned TCP_LEVELS = tree_levels(TCP_TERMS);
 
+  localparam int unsigned TCP_SPLIT = 3;
+  localparam int unsigned SPLIT_TERMS = level_terms(TCP_TERMS, TCP_SPLIT);
+
+  logic [SUM_W-1:0] tcp_split_q[SPLIT_TERMS];
   logic [SUM_W-1:0] tcp_sum[2];
-  logic [SUM_W-1:0] ip_sum [2];
+  logic [SUM_W-1:0] ip_sum[2];
 
   for (genvar l = 0; l <= TCP_LEVELS; l++) begin : g_tcp_level
     localparam int unsigned TERMS = level_terms(TCP_TERMS, l);
@@ -488,17 +492,27 @@ module wt_synack_build #(
     end else begin : g_reduce
       localparam int unsigned PREVIOUS = level_terms(TCP_TERMS, l - 1);
       localparam int unsigned GROUPS = PREVIOUS / 3;
+      logic [SUM_W-1:0] source[PREVIOUS];
+
+      if (l == TCP_SPLIT + 1) begin : g_registered
+        assign source = tcp_split_q;
+      end else begin : g_direct
+        assign source = g_tcp_level[l-1].terms;
+      end
+
       for (genvar g = 0; g < GROUPS; g++) begin : g_group
-        assign {terms[2*g], terms[2*g+1]} = compress(
-            g_tcp_level[l-1].terms[3*g],
-            g_tcp_level[l-1].terms[3*g+1],
-            g_tcp_level[l-1].terms[3*g+2]
-        );
+        assign {terms[2*g], terms[2*g+1]} = compress(source[3*g], source[3*g+1], source[3*g+2]);
       end
       for (genvar t = 3 * GROUPS; t < PREVIOUS; t++) begin : g_pass
-        assign terms[t-GROUPS] = g_tcp_level[l-1].terms[t];
+        assign terms[t-GROUPS] = source[t];
       end
     end
+  end
+
+  // The tree is cut by a register after TCP_SPLIT levels. The rest of it runs
+  // in the cycle of the late bytes, which keeps the window cycle short.
+  always_ff @(posedge clk) begin
+    if (window_valid) tcp_split_q <= g_tcp_level[TCP_SPLIT].terms;
   end
 
   assign tcp_sum = g_tcp_level[TCP_LEVELS].terms;
@@ -520,7 +534,6 @@ module wt_synack_build #(
   // late bytes wait for the sums, the other bytes of the register stay zero
   logic s1_valid_q;
   window_t s1_bytes_q;
-  logic [SUM_W-1:0] s1_tcp_sum_q[2];
   logic [SUM_W-1:0] s1_ip_sum_q[2];
   logic [LAYOUTS-1:0] s1_layout_q;
   logic [ENTRY_W-1:0] s1_entry_q;
@@ -536,10 +549,9 @@ module wt_synack_build #(
         if (LATE_BYTES[b]) s1_bytes_q[b] <= rewritten[b];
         else s1_bytes_q[b] <= 8'h00;
       end
-      s1_tcp_sum_q <= tcp_sum;
-      s1_ip_sum_q  <= ip_sum;
-      s1_layout_q  <= layout_q;
-      s1_entry_q   <= entry_q;
+      s1_ip_sum_q <= ip_sum;
+      s1_layout_q <= layout_q;
+      s1_entry_q  <= entry_q;
     end
   end
 
@@ -548,7 +560,7 @@ module wt_synack_build #(
   logic [SUM_W-1:0] ip_checksum;
   window_t final_bytes;
 
-  assign tcp_checksum = ~fold(s1_tcp_sum_q[0], s1_tcp_sum_q[1]);
+  assign tcp_checksum = ~fold(tcp_sum[0], tcp_sum[1]);
   assign ip_checksum  = ~fold(s1_ip_sum_q[0], s1_ip_sum_q[1]);
 
   always_comb begin
