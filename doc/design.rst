@@ -80,6 +80,17 @@ tables once, at its input, and carries only the selected key's effect in the
 SipHash state, so a rollover in mid-pipeline changes nothing for a packet
 already inside. The MSS index search runs beside the first stages.
 
+A few details save area in both. The initial v2 differs from the initial v0
+only in constant bits, so the load stage keeps three lanes and derives v2
+with inverters. The last half-round is folded as it is computed. Its sum
+v0 + v3 lands in both v0 and v3 and cancels in the fold, so we never form
+it, and v0 of the stage before has no reader left. The cookie keeps only the
+22 MAC bits of that fold. The flow hasher has one cycle to spare under
+``L_HASH``, which we spend as a 64-bit register after the fold, the narrowest
+point of the pipeline. We keep the load stage. Merging it into the first
+half-round removes 192 flops, but synthesis then maps that stage to far more
+logic, and the hasher alone came out about 2,500 cells larger.
+
 Cuckoo filter
 ~~~~~~~~~~~~~
 
@@ -154,8 +165,18 @@ the SYN-ACK's bytes into the queue in that cycle, and the bytes that can
 hold a checksum into a second queue RAM one cycle later, once the sums are
 folded. The SYN-ACK then waits until its SYN's status has arrived. The TCP checksum of the SYN-ACK is computed over
 its new header and pseudo-header, which is exact because the SYN-ACK has no
-payload. The IPv4 header checksum is updated incrementally. The arbiter
-grants at frame boundaries with a two-entry skid buffer in front of MAC TX.
+payload. The TCP sum is a carry-save tree of 51 words with end-around
+carry. A register cuts it after three levels, at 16 words, and the rest of
+the tree runs in the cycle of the late bytes together with the fold, so the
+window cycle holds only the rewrite and the first levels. The IPv4 header
+checksum is updated incrementally.
+
+The arbiter grants at frame boundaries and keeps the outgoing beat in one
+register, which takes a new beat whenever MAC TX takes the old one. The
+ready of Host TX and of the builder queue therefore follows
+``mac_tx_tready`` through a few gates. A two-entry skid buffer would
+register that path as well, but costs another 578 flops and the mux in
+front of them.
 
 Register unit
 ~~~~~~~~~~~~~
