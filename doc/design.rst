@@ -25,12 +25,12 @@ first beat on MAC RX.
      - parser (``wt_rx_frame_track``)
    * - Header record
      - 6
-     - parser (``wt_rx_realign``, ``wt_rx_header``)
+     - parser (``wt_rx_realign``, ``wt_rx_header``, ``wt_rx_ip6_walk``)
    * - Policy result
      - 10
      - register unit (``wt_policy_match``)
    * - Option record
-     - 16
+     - 12
      - parser (``wt_tcp_options``)
    * - Digest, filter lookup and cookie request issued
      - 36
@@ -58,16 +58,47 @@ The realigner builds the 128-byte header window from the registered first
 beat and the live second beat, zero-filled past TKEEP and past TLAST, so a
 single-beat frame never sees the next frame's bytes. It then drops the VLAN
 tags so that the IP header starts at byte 0, which leaves only the IPv4 or
-IPv6 choice for the TCP header. The option parser is a start chain of five
-stages with eight byte positions each. Every position already knows where
-the next option would start if one started there, and a stage only settles
-which of its positions really start an option and notes where MSS, window
-scale and timestamp begin. The option bytes wait in a delay RAM meanwhile,
-and the values are read from them at those positions in the last cycle. The
-header record waits four cycles in a short delay pipe. The
-checksum unit sums each beat as 32 masked 16-bit words on the frame's own
-alignment and accumulates them per frame. Frame status leaves 6 cycles after
-TLAST.
+IPv6 choice for the TCP header. The header decode registers its record once,
+and the record then waits three cycles in flops. A RAM that shallow would be
+built from flops as well, with a write enable and a read mux on every bit,
+which costs about five times the cells of plain stages.
+
+IPv6 extension headers are walked beside the decode (``wt_rx_ip6_walk``) in
+the same cycle. Every header of the four walked kinds is a multiple of
+8 bytes long. The second header can therefore only start 8 to 72 bytes
+after the first one inside the window, and a TCP header whose flags are
+inside the window 8 to 56 bytes after the fixed IPv6 header. The walk picks
+the second header's first four bytes with a nine-way byte mux and the ports
+and flags with a seven-way one, instead of realigning the window. For example,
+a hop-by-hop header with *Hdr Ext Len* 1 followed by a fragment header puts
+the TCP header 24 bytes behind the IPv6 header, the third of the seven
+positions. Two choices are ours where the specification is silent. A second
+header whose first four bytes do not all lie inside the window fails the
+walk, because we cannot tell a later fragment from a first one there. Bytes
+past the frame's end read as zero, as for the IPv4 true-offset read, so a
+frame cut inside its extension headers usually walks into a third header and
+fails, and one cut just before the TCP flags reads them as zero.
+
+The option parser decodes all 40 byte positions as if an option started at
+each, then walks them in a start chain of five stages with eight positions
+each. Every position already knows where the next option would start, and a
+stage only settles which of its positions really start an option and notes
+where MSS, window scale and timestamp begin. Known kinds have a fixed
+length, so their fit is checked against the header length at decode. An unknown option only has to have its length byte inside, and its
+next-start pointer saturates, so one that runs past the header leaves the
+chain pointer beyond the header end, which the chain checks once at its end.
+The option bytes wait in a delay RAM meanwhile, and the values are read from
+them at those positions in the last cycle by byte shifters with one constant
+shift a level, which keeps only the bytes read in the logic cone.
+
+The checksum unit sums each beat as 32 masked 16-bit words on the frame's
+own alignment and accumulates them per frame. The range is computed from
+the live first beat on MAC RX and registered with it, so the beat is summed
+in the cycle after it arrives and never held. An IPv4 header without options
+is summed once from the realigned window (ten words). A header with options
+goes through the frame accumulator instead, with the range set to the header
+alone, since such a frame is an exception whose TCP checksum is never
+checked. Frame status leaves 6 cycles after TLAST.
 
 Flow hasher and cookie engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

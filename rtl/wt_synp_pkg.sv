@@ -34,7 +34,7 @@ package wt_synp_pkg;
 
   // receive pipeline timing, in cycles after the frame's first beat at MAC RX
   localparam int unsigned T_HDR = 6;
-  localparam int unsigned T_OPT = 16;
+  localparam int unsigned T_OPT = 12;
   localparam int unsigned T_STATUS = 6;
   localparam int unsigned L_POLICY = 4;
   localparam int unsigned L_HASH = 30;
@@ -157,7 +157,6 @@ package wt_synp_pkg;
 
   // parser records
   typedef struct packed {
-    logic is_ip;
     logic ip6;
     logic is_tcp;
     logic ports_valid;
@@ -191,7 +190,6 @@ package wt_synp_pkg;
     logic sackp_present;
     logic ts_present;
     logic [31:0] tsval;
-    logic [31:0] tsecr;
     logic [5:0] ts_offset;
     logic [OPT_BYTES-1:0] nop_mask;
   } wt_opt_t;

@@ -2,8 +2,9 @@
 // The realign step has already removed the VLAN tags, so here we classify the
 // IP header, take the TCP header from behind it and pull out the flow fields,
 // exceptions and header checks. IPv4 exceptions read their ports and flags at
-// the true TCP offset, which the IHL gives. The header record and the option
-// bytes leave in the layout cycle, and only the checksum inputs are registered.
+// the true TCP offset, which the IHL gives, and IPv6 exceptions take them from
+// the extension header walk. The header record is registered, while the
+// option bytes leave in the layout cycle.
 module wt_rx_header #(
     parameter type hdr_t = wt_synp_pkg::wt_hdr_t,
     parameter type layout_t = wt_rx_parser_pkg::wt_layout_t
@@ -12,8 +13,8 @@ module wt_rx_header #(
     input  logic                                                           rst_n,
     input  logic                                                           layout_valid,
     input  layout_t                                                        layout,
+    output logic                                                           hdr_valid,
     output hdr_t                                                           hdr,
-    output logic                                                           info_valid,
     output logic                                                           frame_ip4,
     output logic                                                           frame_tcp,
     output logic                         [                           15:0] l4_length,
@@ -40,7 +41,7 @@ module wt_rx_header #(
   logic tcp6;
   logic fragment;
   logic ip4_options;
-  logic ip6_ext;
+  logic ip6_walked;
   logic is_tcp;
   logic [TCP_MAX_HDR_BYTES-1:0][7:0] tcp;
   logic [4:0][7:0] true_offset_bytes;
@@ -51,6 +52,8 @@ module wt_rx_header #(
   logic [L4_OFFSET_W-1:0] l4_offset;
   logic header_past_frame;
   logic header_past_ip;
+  hdr_t decoded;
+  wt_ip6_walk_t walk;
 
   function automatic logic [15:0] l3_word(input l3_bytes_t bytes, input int unsigned position);
     return {bytes[position], bytes[position+1]};
@@ -66,13 +69,6 @@ module wt_rx_header #(
       for (int i = 0; i < 16; i++) address[127-8*i-:8] = bytes[position+i];
     end
     return address;
-  endfunction
-
-  function automatic logic ip6_ext_header(input logic [7:0] next_header);
-    unique case (next_header)
-      8'd0, 8'd43, 8'd44, 8'd50, 8'd51, 8'd60, 8'd135, 8'd139, 8'd140, 8'd253, 8'd254: return 1'b1;
-      default: return 1'b0;
-    endcase
   endfunction
 
   // IP header fields
@@ -94,7 +90,7 @@ module wt_rx_header #(
   assign tcp6 = ip6 && (ip6_next_header == IP_PROTO_TCP);
   assign fragment = more_fragments || (fragment_offset != '0);
   assign ip4_options = (ihl != IHL_MIN);
-  assign ip6_ext = ip6 && ip6_ext_header(ip6_next_header);
+  assign ip6_walked = ip6 && !tcp6;
   assign is_tcp = (tcp4 && !fragment && !ip4_options) || tcp6;
 
   // TCP header behind the IP header
@@ -126,31 +122,41 @@ module wt_rx_header #(
   assign header_past_ip = l4_length_ext[16] || (l4_length_ext[15:0] < 16'(tcp_hdr_len));
 
   always_comb begin
-    hdr = '0;
-    hdr.is_ip = ip4 || ip6;
-    hdr.ip6 = ip6;
-    hdr.is_tcp = is_tcp;
-    hdr.ports_valid = tcp6 || (tcp4 && (fragment_offset == '0));
-    hdr.vlan_count = layout.vlan_count;
-    hdr.l3_offset = layout.l3_offset;
-    hdr.l4_offset = l4_offset;
-    hdr.src_addr = ip6 ? l3_address(l3, IP6_ADDR_POS, 1'b1) : l3_address(l3, IP4_ADDR_POS, 1'b0);
-    hdr.dst_addr = ip6 ? l3_address(l3, IP6_ADDR_POS + 16, 1'b1) :
+    decoded = '0;
+    decoded.ip6 = ip6;
+    decoded.is_tcp = is_tcp;
+    decoded.ports_valid = tcp6 || (tcp4 && (fragment_offset == '0));
+    decoded.vlan_count = layout.vlan_count;
+    decoded.l3_offset = layout.l3_offset;
+    decoded.l4_offset = l4_offset;
+    decoded.src_addr = ip6 ? l3_address(l3, IP6_ADDR_POS, 1'b1) :
+        l3_address(l3, IP4_ADDR_POS, 1'b0);
+    decoded.dst_addr = ip6 ? l3_address(l3, IP6_ADDR_POS + 16, 1'b1) :
         l3_address(l3, IP4_ADDR_POS + 4, 1'b0);
-    hdr.src_port = ip6 ? {tcp[0], tcp[1]} : {true_offset_bytes[0], true_offset_bytes[1]};
-    hdr.dst_port = ip6 ? {tcp[2], tcp[3]} : {true_offset_bytes[2], true_offset_bytes[3]};
-    hdr.seq = {tcp[4], tcp[5], tcp[6], tcp[7]};
-    hdr.ack = {tcp[8], tcp[9], tcp[10], tcp[11]};
-    hdr.tcp_flags = ip6 ? tcp[TCP_FLAGS_POS] : true_offset_bytes[4];
-    hdr.data_offset = data_offset;
-    hdr.l4_length = l4_length_ext[15:0];
-    hdr.exc_fragment = tcp4 && fragment;
-    hdr.exc_ip4_options = tcp4 && ip4_options;
-    hdr.exc_ip6_ext = ip6_ext;
-    hdr.possible_syn = ip6_ext || (tcp4 && (fragment || ip4_options) &&
+    decoded.src_port = ip6 ? {tcp[0], tcp[1]} : {true_offset_bytes[0], true_offset_bytes[1]};
+    decoded.dst_port = ip6 ? {tcp[2], tcp[3]} : {true_offset_bytes[2], true_offset_bytes[3]};
+    decoded.seq = {tcp[4], tcp[5], tcp[6], tcp[7]};
+    decoded.ack = {tcp[8], tcp[9], tcp[10], tcp[11]};
+    decoded.tcp_flags = ip6 ? tcp[TCP_FLAGS_POS] : true_offset_bytes[4];
+    decoded.data_offset = data_offset;
+    decoded.l4_length = l4_length_ext[15:0];
+    decoded.exc_fragment = tcp4 && fragment;
+    decoded.exc_ip4_options = tcp4 && ip4_options;
+    decoded.possible_syn = (tcp4 && (fragment || ip4_options) &&
         (fragment_offset == '0) && true_offset_bytes[4][wt_synp_pkg::TCP_SYN]);
-    hdr.malformed = is_tcp &&
+    decoded.malformed = is_tcp &&
         ((data_offset < DATA_OFFSET_MIN) || header_past_frame || header_past_ip);
+
+    // walk outcome for IPv6 frames that are not plain TCP
+    if (ip6_walked) begin
+      decoded.exc_ip6_ext = walk.exception;
+      decoded.exc_fragment = walk.exception && walk.fragment;
+      decoded.possible_syn = walk.failed || (walk.found && walk.tcp_flags[wt_synp_pkg::TCP_SYN]);
+      decoded.ports_valid = walk.found;
+      decoded.src_port = walk.src_port;
+      decoded.dst_port = walk.dst_port;
+      decoded.tcp_flags = walk.tcp_flags;
+    end
   end
 
   // option bytes
@@ -158,13 +164,26 @@ module wt_rx_header #(
   assign opt_len = (is_tcp && (data_offset > DATA_OFFSET_MIN)) ? tcp_hdr_len - 6'(TCP_HDR_BYTES) :
       '0;
 
+  // IPv6 extension headers
+  wt_rx_ip6_walk #(
+      .layout_t(layout_t),
+      .walk_t  (wt_ip6_walk_t)
+  ) u_ip6_walk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .layout_valid(layout_valid),
+      .layout      (layout),
+      .walk        (walk)
+  );
+
   // registers
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) info_valid <= 1'b0;
-    else info_valid <= layout_valid;
+    if (!rst_n) hdr_valid <= 1'b0;
+    else hdr_valid <= layout_valid;
   end
 
   always_ff @(posedge clk) begin
+    hdr <= decoded;
     frame_ip4 <= ip4;
     frame_tcp <= is_tcp;
     l4_length <= l4_length_ext[15:0];
@@ -173,15 +192,16 @@ module wt_rx_header #(
   // assertions
 `ifndef SYNTHESIS
   a_tcp_is_ip :
-  assert property (@(posedge clk) disable iff (!rst_n) layout_valid && hdr.is_tcp |-> hdr.is_ip);
+  assert property (@(posedge clk) disable iff (!rst_n) layout_valid && is_tcp |-> ip4 || ip6);
 
   a_tcp_no_exception :
   assert property (@(posedge clk) disable iff (!rst_n)
-      layout_valid && hdr.is_tcp |-> !(hdr.exc_fragment || hdr.exc_ip4_options || hdr.exc_ip6_ext));
+      hdr_valid && hdr.is_tcp |-> !(hdr.exc_fragment || hdr.exc_ip4_options || hdr.exc_ip6_ext));
 
   a_six_offsets :
   assert property (@(posedge clk) disable iff (!rst_n)
-      layout_valid && hdr.is_tcp |-> hdr.l4_offset inside {8'd34, 8'd38, 8'd42, 8'd54, 8'd58, 8'd62});
+      hdr_valid && hdr.is_tcp |-> hdr.l4_offset inside {8'd34, 8'd38, 8'd42, 8'd54, 8'd58, 8'd62});
+
 
   a_option_len :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -27,16 +27,16 @@ module wt_rx_parser #(
   import wt_rx_parser_pkg::*;
 
   localparam int unsigned HDR_CYCLES = 2;
-  localparam int unsigned HDR_DELAY = wt_synp_pkg::T_HDR - HDR_CYCLES;
+  localparam int unsigned HDR_DECODE = 1;
+  localparam int unsigned HDR_DELAY = wt_synp_pkg::T_HDR - HDR_CYCLES - HDR_DECODE;
   localparam int unsigned OPT_DELAY = wt_synp_pkg::T_OPT - HDR_CYCLES;
 
   logic rx_continues;
   logic layout_valid;
   wt_layout_t layout;
-  wt_csum_range_t csum_range;
   logic frame_ip4;
-  hdr_t early_hdr;
-  logic info_valid;
+  logic decoded_valid;
+  hdr_t decoded_hdr;
   logic frame_tcp;
   logic [15:0] l4_length;
   opt_bytes_t opt_bytes;
@@ -58,8 +58,7 @@ module wt_rx_parser #(
 
   // header window
   wt_rx_realign #(
-      .layout_t(wt_layout_t),
-      .range_t (wt_csum_range_t)
+      .layout_t(wt_layout_t)
   ) u_realign (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -71,8 +70,7 @@ module wt_rx_parser #(
       .next_data   (rx_beat.data),
       .next_keep   (rx_beat.keep),
       .layout_valid(layout_valid),
-      .layout      (layout),
-      .csum_range  (csum_range)
+      .layout      (layout)
   );
 
   // header fields
@@ -84,8 +82,8 @@ module wt_rx_parser #(
       .rst_n       (rst_n),
       .layout_valid(layout_valid),
       .layout      (layout),
-      .hdr         (early_hdr),
-      .info_valid  (info_valid),
+      .hdr_valid   (decoded_valid),
+      .hdr         (decoded_hdr),
       .frame_ip4   (frame_ip4),
       .frame_tcp   (frame_tcp),
       .l4_length   (l4_length),
@@ -93,18 +91,27 @@ module wt_rx_parser #(
       .opt_len     (opt_len)
   );
 
-  // header record delay
-  wt_delay_pipe #(
-      .T      (hdr_t),
-      .LATENCY(HDR_DELAY)
-  ) u_hdr_delay (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (layout_valid),
-      .in_data  (early_hdr),
-      .out_valid(hdr_valid),
-      .out_data (hdr)
-  );
+  // The header record waits in plain flops, and the last stage is the output
+  // itself. A RAM this shallow would be built from flops too, with an enable
+  // and a read mux on every bit.
+  logic [HDR_DELAY-2:0] hdr_line_valid;
+  hdr_t hdr_line[HDR_DELAY-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_line_valid <= '0;
+      hdr_valid <= 1'b0;
+    end else begin
+      hdr_line_valid <= {hdr_line_valid[HDR_DELAY-3:0], decoded_valid};
+      hdr_valid <= hdr_line_valid[HDR_DELAY-2];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hdr_line[0] <= decoded_hdr;
+    for (int i = 1; i < HDR_DELAY - 1; i++) hdr_line[i] <= hdr_line[i-1];
+    hdr <= hdr_line[HDR_DELAY-2];
+  end
 
   // options
   wt_tcp_options #(
@@ -128,15 +135,15 @@ module wt_rx_parser #(
   ) u_checksum (
       .clk         (clk),
       .rst_n       (rst_n),
+      .rx_data     (rx_beat.data),
       .beat_valid  (beat_valid),
       .beat_sof    (beat_sof),
       .beat        (beat),
       .layout_valid(layout_valid),
-      .ip_header   (layout.l3[IP4_MAX_HDR_BYTES-1:0]),
+      .ip_header   (layout.l3[IP4_HDR_BYTES-1:0]),
       .l3_offset   (layout.l3_offset),
       .window_len  (layout.window_len),
-      .csum_range  (csum_range),
-      .hdr_valid   (info_valid),
+      .hdr_valid   (decoded_valid),
       .frame_ip4   (frame_ip4),
       .frame_tcp   (frame_tcp),
       .l4_length   (l4_length),
@@ -145,7 +152,7 @@ module wt_rx_parser #(
   );
 
   // latency contract
-  if (HDR_DELAY < 2 || OPT_DELAY < OPT_STAGES + 2) begin : g_latency
+  if (HDR_DELAY < 3 || OPT_DELAY < OPT_STAGES + 2) begin : g_latency
     $error("parser pipeline is longer than its latency contract");
   end
 

@@ -16,16 +16,26 @@ package wt_rx_parser_pkg;
   localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
   localparam logic [15:0] ETHERTYPE_IPV6 = 16'h86DD;
 
-  // layer 3, bytes kept from the IP header on
-  localparam int unsigned L3_BYTES = 100;
+  // layer 3, bytes kept from the IP header on, up to the last byte that the
+  // IPv6 extension header walk may read
+  localparam int unsigned L3_BYTES = 113;
   localparam int unsigned L3_OFFSET_W = 7;
   localparam int unsigned IP4_HDR_BYTES = 20;
-  localparam int unsigned IP4_MAX_HDR_BYTES = 60;
   localparam int unsigned IP6_HDR_BYTES = 40;
   localparam int unsigned IP4_ADDR_POS = 12;
   localparam int unsigned IP6_ADDR_POS = 8;
   localparam logic [3:0] IHL_MIN = 4'd5;
   localparam logic [7:0] IP_PROTO_TCP = 8'd6;
+
+  // IPv6 extension headers
+  localparam int unsigned EXT_UNIT = 8;
+  localparam int unsigned EXT_UNITS_W = 9;
+  localparam int unsigned EXT_CASES = 9;
+  localparam int unsigned TCP_CASES = 7;
+  localparam logic [7:0] IP6_NH_HOP = 8'd0;
+  localparam logic [7:0] IP6_NH_ROUTING = 8'd43;
+  localparam logic [7:0] IP6_NH_FRAGMENT = 8'd44;
+  localparam logic [7:0] IP6_NH_DEST = 8'd60;
 
   // layer 4
   localparam int unsigned L4_OFFSET_W = 8;
@@ -69,13 +79,24 @@ package wt_rx_parser_pkg;
     logic [WINDOW_LEN_W-1:0] window_len;
   } wt_layout_t;
 
+  // outcome of the IPv6 extension header walk
+  typedef struct packed {
+    logic exception;
+    logic fragment;
+    logic failed;
+    logic found;
+    logic [15:0] src_port;
+    logic [15:0] dst_port;
+    logic [7:0] tcp_flags;
+  } wt_ip6_walk_t;
+
   // TCP checksum range in the frame, pseudo-header addresses included
   typedef struct packed {
     logic [FRAME_POS_W-1:0] start;
     logic [FRAME_POS_W-1:0] stop;
   } wt_csum_range_t;
 
-  typedef logic [IP4_MAX_HDR_BYTES-1:0][7:0] ip4_hdr_bytes_t;
+  typedef logic [IP4_HDR_BYTES-1:0][7:0] ip4_hdr_bytes_t;
 
   typedef enum logic [2:0] {
     OPT_EOL,
@@ -84,17 +105,17 @@ package wt_rx_parser_pkg;
     OPT_WS,
     OPT_SACKP,
     OPT_TS,
-    OPT_UNKNOWN
+    OPT_UNKNOWN,
+    OPT_BAD
   } wt_opt_kind_e;
 
   // one option byte position, decoded as if an option started there
   typedef struct packed {
     wt_opt_kind_e kind;
-    logic bad;
     logic [OPT_POS_W-1:0] next;
   } wt_opt_pos_t;
 
-  typedef wt_opt_pos_t [OPT_STEP-1:0] wt_opt_group_t;
+  typedef wt_opt_pos_t [OPT_BYTES-1:0] wt_opt_positions_t;
 
   // options found by the start chain, values are read from the bytes at the end
   typedef struct packed {
@@ -109,21 +130,45 @@ package wt_rx_parser_pkg;
     logic [OPT_BYTES-1:0] nop_mask;
   } wt_opt_found_t;
 
+  // next header values as the extension header walk sees them
+  typedef enum logic [2:0] {
+    NH_TCP,
+    NH_EXT,
+    NH_FRAGMENT,
+    NH_STOP,
+    NH_OTHER
+  } wt_nh_class_e;
+
+  function automatic wt_nh_class_e nh_class(input logic [7:0] next_header);
+    unique case (next_header)
+      IP_PROTO_TCP: return NH_TCP;
+      IP6_NH_HOP, IP6_NH_ROUTING, IP6_NH_DEST: return NH_EXT;
+      IP6_NH_FRAGMENT: return NH_FRAGMENT;
+      8'd50, 8'd51, 8'd135, 8'd139, 8'd140, 8'd253, 8'd254: return NH_STOP;
+      default: return NH_OTHER;
+    endcase
+  endfunction
+
   function automatic logic [7:0] opt_byte(input opt_bytes_t bytes, input int unsigned position);
     return (position < OPT_BYTES) ? bytes[position] : 8'h00;
   endfunction
 
+  // Known kinds have a fixed length, so their fit in the header is a compare
+  // with a constant. An unknown option only needs its length byte inside, and
+  // the pointer saturates, so one that runs past the header leaves the chain
+  // pointer beyond the option length, which the chain flags at its end.
   function automatic wt_opt_pos_t decode_opt_pos(
       input opt_bytes_t bytes, input int unsigned position, input logic [OPT_POS_W-1:0] opt_len);
     wt_opt_pos_t result;
     logic [7:0] kind;
     logic [7:0] length;
-    logic [8:0] option_end;
+    logic [OPT_POS_W:0] option_end;
     logic length_ok;
+    logic fits;
 
     kind = opt_byte(bytes, position);
     length = opt_byte(bytes, position + 1);
-    option_end = 9'(position) + 9'(length);
+    option_end = (OPT_POS_W + 1)'(position) + (OPT_POS_W + 1)'(length[OPT_POS_W-1:0]);
 
     unique case (kind)
       OPT_KIND_EOL: result.kind = OPT_EOL;
@@ -136,16 +181,34 @@ package wt_rx_parser_pkg;
     endcase
 
     unique case (result.kind)
-      OPT_MSS: length_ok = (length == OPT_LEN_MSS);
-      OPT_WS: length_ok = (length == OPT_LEN_WS);
-      OPT_SACKP: length_ok = (length == OPT_LEN_SACKP);
-      OPT_TS: length_ok = (length == OPT_LEN_TS);
-      default: length_ok = (length >= 8'd2);
+      OPT_MSS: begin
+        length_ok = (length == OPT_LEN_MSS);
+        fits = (7'(opt_len) >= 7'(position + int'(OPT_LEN_MSS)));
+      end
+      OPT_WS: begin
+        length_ok = (length == OPT_LEN_WS);
+        fits = (7'(opt_len) >= 7'(position + int'(OPT_LEN_WS)));
+      end
+      OPT_SACKP: begin
+        length_ok = (length == OPT_LEN_SACKP);
+        fits = (7'(opt_len) >= 7'(position + int'(OPT_LEN_SACKP)));
+      end
+      OPT_TS: begin
+        length_ok = (length == OPT_LEN_TS);
+        fits = (7'(opt_len) >= 7'(position + int'(OPT_LEN_TS)));
+      end
+      default: begin
+        length_ok = (length >= 8'd2);
+        fits = (7'(opt_len) > 7'(position + 1));
+      end
     endcase
 
-    result.bad = (result.kind != OPT_EOL) && (result.kind != OPT_NOP) &&
-        ((9'(position + 1) >= 9'(opt_len)) || !length_ok || (option_end > 9'(opt_len)));
-    result.next = (result.kind == OPT_NOP) ? OPT_POS_W'(position + 1) : option_end[OPT_POS_W-1:0];
+    if ((result.kind != OPT_EOL) && (result.kind != OPT_NOP) && (!length_ok || !fits)) begin
+      result.kind = OPT_BAD;
+    end
+    if (result.kind == OPT_NOP) result.next = OPT_POS_W'(position + 1);
+    else if ((length[7:OPT_POS_W] != '0) || option_end[OPT_POS_W]) result.next = '1;
+    else result.next = option_end[OPT_POS_W-1:0];
     return result;
   endfunction
 

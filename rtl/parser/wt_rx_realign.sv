@@ -2,11 +2,9 @@
 // We build the 128-byte header window from a frame's first beat and the beat
 // that follows it on MAC RX, zero-filled past TKEEP and past the frame's end.
 // The VLAN tags are decoded from the window, and the bytes from the IP header
-// on are shifted down so that the IP header starts at byte 0. The checksum
-// bounds of the frame are computed here too, since they come from the same bytes.
+// on are shifted down so that the IP header starts at byte 0.
 module wt_rx_realign #(
-    parameter type layout_t = wt_rx_parser_pkg::wt_layout_t,
-    parameter type range_t  = wt_rx_parser_pkg::wt_csum_range_t
+    parameter type layout_t = wt_rx_parser_pkg::wt_layout_t
 ) (
     input  logic                                                             clk,
     input  logic                                                             rst_n,
@@ -18,14 +16,13 @@ module wt_rx_realign #(
     input  wt_rx_parser_pkg::beat_bytes_t                                    next_data,
     input  logic                          [wt_rx_parser_pkg::BEAT_BYTES-1:0] next_keep,
     output logic                                                             layout_valid,
-    output layout_t                                                          layout,
-    output range_t                                                           csum_range
+    output layout_t                                                          layout
 );
 
   import wt_rx_parser_pkg::*;
 
   localparam int unsigned USED_FIRST = ETHERTYPE_POS;
-  localparam int unsigned USED_LAST = ETH_HDR_BYTES + MAX_VLAN_TAGS * VLAN_TAG_BYTES + L3_BYTES - 1;
+  localparam int unsigned USED_LAST = WINDOW_BYTES - 1;
 
   logic [WINDOW_BYTES-1:0][7:0] window;
   logic [WINDOW_BYTES-1:0] window_valid;
@@ -36,10 +33,7 @@ module wt_rx_realign #(
   logic [15:0] ethertype;
   logic [L3_OFFSET_W-1:0] l3_offset;
   l3_bytes_t l3;
-  logic ip6_guess;
-  logic [FRAME_POS_W-1:0] ip_length;
   layout_t layout_next;
-  range_t range_next;
 
   function automatic logic [BEAT_LEN_W-1:0] keep_length(input logic [BEAT_BYTES-1:0] keep);
     logic [BEAT_LEN_W-1:0] length;
@@ -100,7 +94,7 @@ module wt_rx_realign #(
   assign l3_offset  = L3_OFFSET_W'(ETH_HDR_BYTES) + L3_OFFSET_W'({vlan_count, 2'b00});
 
   // Shift to the IP header as a one-hot AND-OR per byte, with the TKEEP mask
-  // folded into the selects, to keep the 800-bit mux small.
+  // folded into the selects, to keep the wide mux small.
   assign tag_select = {vlan_count == 2'd2, vlan_count == 2'd1, vlan_count == 2'd0};
 
   always_comb begin
@@ -109,26 +103,20 @@ module wt_rx_realign #(
       for (int t = 0; t <= MAX_VLAN_TAGS; t++) begin
         int unsigned position;
         position = ETH_HDR_BYTES + t * VLAN_TAG_BYTES + i;
-        l3[i] |= {8{tag_select[t] && window_valid[position]}} & window[position];
+        if (position < WINDOW_BYTES) begin
+          l3[i] |= {8{tag_select[t] && window_valid[position]}} & window[position];
+        end
       end
     end
   end
-
-  // TCP checksum range, pseudo-header addresses included
-  assign ip6_guess = (ethertype == ETHERTYPE_IPV6);
-  assign ip_length = ip6_guess ?
-      FRAME_POS_W'({l3[4], l3[5]}) + FRAME_POS_W'(IP6_HDR_BYTES) : FRAME_POS_W'({l3[2], l3[3]});
 
   always_comb begin
     layout_next.l3 = l3;
     layout_next.vlan_count = vlan_count;
     layout_next.eth_ip4 = (ethertype == ETHERTYPE_IPV4);
-    layout_next.eth_ip6 = ip6_guess;
+    layout_next.eth_ip6 = (ethertype == ETHERTYPE_IPV6);
     layout_next.l3_offset = l3_offset;
     layout_next.window_len = WINDOW_LEN_W'(first_len) + WINDOW_LEN_W'(next_len);
-    range_next.start = FRAME_POS_W'(l3_offset) +
-        FRAME_POS_W'(ip6_guess ? IP6_ADDR_POS : IP4_ADDR_POS);
-    range_next.stop = FRAME_POS_W'(l3_offset) + ip_length;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -138,7 +126,6 @@ module wt_rx_realign #(
 
   always_ff @(posedge clk) begin
     layout <= layout_next;
-    csum_range <= range_next;
   end
 
   // assertions

@@ -1,32 +1,29 @@
 // One step of the TCP option start chain.
-// Each stage owns OPT_STEP option byte positions. The pointer to the next
-// option start arrives from the stage before, and every owned position that
-// it reaches is a start, whose pre-decoded length moves the pointer on. Known
-// options are recorded by their first start position only, and the next
-// group's positions are decoded here so that the following stage only has to
-// walk them.
+// Each stage owns OPT_STEP option byte positions, all decoded before the
+// chain. The pointer to the next option start arrives from the stage before,
+// and every owned position that it reaches is a start, whose decoded length
+// moves the pointer on. Known options are recorded by their first start
+// position only. Positions that no later stage owns are not passed on.
 module wt_tcp_option_stage #(
     parameter int unsigned FIRST = 0,
     parameter type found_t = wt_rx_parser_pkg::wt_opt_found_t
 ) (
-    input  logic                                                              clk,
-    input  logic                                                              rst_n,
-    input  logic                                                              in_valid,
-    input  wt_rx_parser_pkg::opt_bytes_t                                      in_bytes,
-    input  logic                            [wt_rx_parser_pkg::OPT_POS_W-1:0] in_len,
-    input  wt_rx_parser_pkg::wt_opt_group_t                                   in_group,
-    input  logic                                                              in_active,
-    input  logic                            [wt_rx_parser_pkg::OPT_POS_W-1:0] in_ptr,
-    input  logic                                                              in_unknown,
-    input  found_t                                                            in_found,
-    output logic                                                              out_valid,
-    output wt_rx_parser_pkg::opt_bytes_t                                      out_bytes,
-    output logic                            [wt_rx_parser_pkg::OPT_POS_W-1:0] out_len,
-    output wt_rx_parser_pkg::wt_opt_group_t                                   out_group,
-    output logic                                                              out_active,
-    output logic                            [wt_rx_parser_pkg::OPT_POS_W-1:0] out_ptr,
-    output logic                                                              out_unknown,
-    output found_t                                                            out_found
+    input  logic                                                                  clk,
+    input  logic                                                                  rst_n,
+    input  logic                                                                  in_valid,
+    input  wt_rx_parser_pkg::wt_opt_positions_t                                   in_positions,
+    input  logic                                [wt_rx_parser_pkg::OPT_POS_W-1:0] in_len,
+    input  logic                                                                  in_active,
+    input  logic                                [wt_rx_parser_pkg::OPT_POS_W-1:0] in_ptr,
+    input  logic                                                                  in_unknown,
+    input  found_t                                                                in_found,
+    output logic                                                                  out_valid,
+    output wt_rx_parser_pkg::wt_opt_positions_t                                   out_positions,
+    output logic                                [wt_rx_parser_pkg::OPT_POS_W-1:0] out_len,
+    output logic                                                                  out_active,
+    output logic                                [wt_rx_parser_pkg::OPT_POS_W-1:0] out_ptr,
+    output logic                                                                  out_unknown,
+    output found_t                                                                out_found
 );
 
   import wt_rx_parser_pkg::*;
@@ -37,8 +34,7 @@ module wt_tcp_option_stage #(
   logic [OPT_POS_W-1:0] ptr;
   logic unknown;
   found_t found;
-  opt_bytes_t kept_bytes;
-  wt_opt_group_t next_group;
+  wt_opt_positions_t kept_positions;
 
   // walk the owned positions
   always_comb begin
@@ -48,23 +44,25 @@ module wt_tcp_option_stage #(
     found = in_found;
 
     for (int j = 0; j < int'(OPT_STEP); j++) begin
+      wt_opt_pos_t position;
       logic inside_header;
       logic start;
+      position = in_positions[FIRST+j];
       inside_header = (OPT_POS_W'(FIRST + j) < in_len);
       start = active && inside_header && (ptr == OPT_POS_W'(FIRST + j));
 
       if (start) begin
-        if (in_group[j].kind == OPT_EOL) begin
+        if (position.kind == OPT_EOL) begin
           active  = 1'b0;
           unknown = 1'b0;
-        end else if (in_group[j].bad) begin
+        end else if (position.kind == OPT_BAD) begin
           active = 1'b0;
           unknown = 1'b0;
           found.malformed = 1'b1;
         end else begin
-          ptr = in_group[j].next;
-          unknown = (in_group[j].kind == OPT_UNKNOWN);
-          unique case (in_group[j].kind)
+          ptr = position.next;
+          unknown = (position.kind == OPT_UNKNOWN);
+          unique case (position.kind)
             OPT_MSS: begin
               if (!found.mss_present) begin
                 found.mss_present = 1'b1;
@@ -93,16 +91,10 @@ module wt_tcp_option_stage #(
     end
   end
 
-  // bytes still needed downstream, and the next group
+  // positions still needed downstream
   always_comb begin
-    kept_bytes = '0;
-    for (int i = NEXT_FIRST; i < int'(OPT_BYTES); i++) kept_bytes[i] = in_bytes[i];
-  end
-
-  always_comb begin
-    for (int j = 0; j < int'(OPT_STEP); j++) begin
-      next_group[j] = decode_opt_pos(in_bytes, NEXT_FIRST + j, in_len);
-    end
+    kept_positions = '0;
+    for (int i = NEXT_FIRST; i < int'(OPT_BYTES); i++) kept_positions[i] = in_positions[i];
   end
 
   // registers
@@ -112,9 +104,8 @@ module wt_tcp_option_stage #(
   end
 
   always_ff @(posedge clk) begin
-    out_bytes <= kept_bytes;
+    out_positions <= kept_positions;
     out_len <= in_len;
-    out_group <= next_group;
     out_active <= active;
     out_ptr <= ptr;
     out_unknown <= unknown;
@@ -129,8 +120,9 @@ module wt_tcp_option_stage #(
         in_valid && in_active && (in_ptr < in_len) |-> in_ptr >= OPT_POS_W'(FIRST));
   end
 
-  a_pointer_in_header :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_active |-> in_ptr <= in_len);
+  a_no_start_past_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_active && (in_ptr > in_len) |=> out_active);
 `endif
 
 endmodule

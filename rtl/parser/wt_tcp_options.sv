@@ -1,9 +1,9 @@
 // TCP option parser, one header a cycle.
-// The first register decodes the first group of option byte positions as if
-// an option started at each. A chain of OPT_STAGES stages then walks the
-// option starts OPT_STEP positions at a time and notes where the known options
-// start. The option bytes wait in a delay RAM meanwhile, and the values are
-// read from them at those positions in the last cycle.
+// The first register holds every option byte position decoded as if an
+// option started there. A chain of OPT_STAGES stages then walks the option
+// starts OPT_STEP positions at a time and notes where the known options start.
+// The option bytes wait in a delay RAM meanwhile, and the values are read from
+// them at those positions in the last cycle.
 module wt_tcp_options #(
     parameter int unsigned LATENCY = 13,
     parameter type opt_t = wt_synp_pkg::wt_opt_t,
@@ -23,22 +23,34 @@ module wt_tcp_options #(
   localparam int unsigned FOUND_PAD = LATENCY - OPT_STAGES - 2;
 
   logic chain_valid[OPT_STAGES+1];
-  opt_bytes_t chain_bytes[OPT_STAGES+1];
+  wt_opt_positions_t chain_positions[OPT_STAGES+1];
   logic [OPT_POS_W-1:0] chain_len[OPT_STAGES+1];
-  wt_opt_group_t chain_group[OPT_STAGES+1];
   logic chain_active[OPT_STAGES+1];
   logic [OPT_POS_W-1:0] chain_ptr[OPT_STAGES+1];
   logic chain_unknown[OPT_STAGES+1];
   found_t chain_found[OPT_STAGES+1];
-  wt_opt_group_t first_group;
+  wt_opt_positions_t first_positions;
+
+  // Byte shifter with one constant shift a level, so that only the few bytes
+  // read at the end stay in its logic cone.
+  function automatic opt_bytes_t bytes_from(input opt_bytes_t bytes,
+                                            input logic [OPT_POS_W-1:0] first);
+    opt_bytes_t shifted;
+    shifted = bytes;
+    for (int k = 0; k < int'(OPT_POS_W); k++) begin
+      if (first[k]) shifted = shifted >> (8 * (2 ** k));
+    end
+    return shifted;
+  endfunction
 
   function automatic logic [5:0] tcp_offset(input logic [OPT_POS_W-1:0] position);
     return 6'(TCP_HDR_BYTES) + 6'(position);
   endfunction
 
-  // first group decode
+  // every position decoded as if an option started there
   always_comb begin
-    for (int j = 0; j < int'(OPT_STEP); j++) first_group[j] = decode_opt_pos(in_bytes, j, in_len);
+    for (int p = 0; p < int'(OPT_BYTES); p++)
+    first_positions[p] = decode_opt_pos(in_bytes, p, in_len);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -47,9 +59,8 @@ module wt_tcp_options #(
   end
 
   always_ff @(posedge clk) begin
-    chain_bytes[0] <= in_bytes;
+    chain_positions[0] <= first_positions;
     chain_len[0] <= in_len;
-    chain_group[0] <= first_group;
     chain_active[0] <= (in_len != '0);
     chain_ptr[0] <= '0;
     chain_unknown[0] <= 1'b0;
@@ -62,24 +73,22 @@ module wt_tcp_options #(
         .FIRST  (k * OPT_STEP),
         .found_t(found_t)
     ) u_stage (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .in_valid   (chain_valid[k]),
-        .in_bytes   (chain_bytes[k]),
-        .in_len     (chain_len[k]),
-        .in_group   (chain_group[k]),
-        .in_active  (chain_active[k]),
-        .in_ptr     (chain_ptr[k]),
-        .in_unknown (chain_unknown[k]),
-        .in_found   (chain_found[k]),
-        .out_valid  (chain_valid[k+1]),
-        .out_bytes  (chain_bytes[k+1]),
-        .out_len    (chain_len[k+1]),
-        .out_group  (chain_group[k+1]),
-        .out_active (chain_active[k+1]),
-        .out_ptr    (chain_ptr[k+1]),
-        .out_unknown(chain_unknown[k+1]),
-        .out_found  (chain_found[k+1])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (chain_valid[k]),
+        .in_positions (chain_positions[k]),
+        .in_len       (chain_len[k]),
+        .in_active    (chain_active[k]),
+        .in_ptr       (chain_ptr[k]),
+        .in_unknown   (chain_unknown[k]),
+        .in_found     (chain_found[k]),
+        .out_valid    (chain_valid[k+1]),
+        .out_positions(chain_positions[k+1]),
+        .out_len      (chain_len[k+1]),
+        .out_active   (chain_active[k+1]),
+        .out_ptr      (chain_ptr[k+1]),
+        .out_unknown  (chain_unknown[k+1]),
+        .out_found    (chain_found[k+1])
     );
   end
 
@@ -87,8 +96,15 @@ module wt_tcp_options #(
   logic   pad_valid[FOUND_PAD+1];
   found_t pad_found[FOUND_PAD+1];
 
+  // an option that ran past the header left the pointer beyond it
   assign pad_valid[0] = chain_valid[OPT_STAGES];
-  assign pad_found[0] = chain_found[OPT_STAGES];
+
+  always_comb begin
+    pad_found[0] = chain_found[OPT_STAGES];
+    if (chain_active[OPT_STAGES] && (chain_ptr[OPT_STAGES] > chain_len[OPT_STAGES])) begin
+      pad_found[0].malformed = 1'b1;
+    end
+  end
 
   for (genvar k = 0; k < FOUND_PAD; k++) begin : g_pad
     always_ff @(posedge clk or negedge rst_n) begin
@@ -119,35 +135,38 @@ module wt_tcp_options #(
       .out_data (held_bytes)
   );
 
-  // option values
+  // option values, each two bytes behind its option start
+  opt_bytes_t mss_bytes;
+  opt_bytes_t ws_bytes;
+  opt_bytes_t ts_bytes;
+
   assign found = pad_found[FOUND_PAD];
+  assign mss_bytes = bytes_from(held_bytes, found.mss_start);
+  assign ws_bytes = bytes_from(held_bytes, found.ws_start);
+  assign ts_bytes = bytes_from(held_bytes, found.ts_start);
+
+  logic unused_bytes;
+  assign unused_bytes = ^{mss_bytes[OPT_BYTES-1:4], mss_bytes[1:0], ws_bytes[OPT_BYTES-1:3],
+                          ws_bytes[1:0], ts_bytes[OPT_BYTES-1:6], ts_bytes[1:0]};
 
   always_comb begin
-    logic [1:0][7:0] mss_bytes;
-    logic [7:0][7:0] ts_bytes;
-    mss_bytes = held_bytes[found.mss_start+OPT_POS_W'(2)+:2];
-    ts_bytes = held_bytes[found.ts_start+OPT_POS_W'(2)+:8];
-
     opt_next = '0;
     opt_next.malformed = found.malformed;
     opt_next.sackp_present = found.sackp_present;
     opt_next.nop_mask = found.nop_mask;
     if (found.mss_present) begin
       opt_next.mss_present = 1'b1;
-      opt_next.mss = {mss_bytes[0], mss_bytes[1]};
+      opt_next.mss = {mss_bytes[2], mss_bytes[3]};
       opt_next.mss_offset = tcp_offset(found.mss_start);
     end
     if (found.ws_present) begin
       opt_next.ws_present = 1'b1;
-      opt_next.ws_shift   = held_bytes[found.ws_start+OPT_POS_W'(2)];
+      opt_next.ws_shift   = ws_bytes[2];
       opt_next.ws_offset  = tcp_offset(found.ws_start);
     end
     if (found.ts_present) begin
       opt_next.ts_present = 1'b1;
-      for (int b = 0; b < 4; b++) begin
-        opt_next.tsval[31-8*b-:8] = ts_bytes[b];
-        opt_next.tsecr[31-8*b-:8] = ts_bytes[4+b];
-      end
+      for (int b = 0; b < 4; b++) opt_next.tsval[31-8*b-:8] = ts_bytes[2+b];
       opt_next.ts_offset = tcp_offset(found.ts_start);
     end
   end
@@ -167,10 +186,10 @@ module wt_tcp_options #(
 
   // assertions
 `ifndef SYNTHESIS
-  a_chain_ends_in_header :
+  a_chain_ends_at_header_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       chain_valid[OPT_STAGES] && chain_active[OPT_STAGES]
-      |-> chain_ptr[OPT_STAGES] == chain_len[OPT_STAGES]);
+      |-> chain_ptr[OPT_STAGES] >= chain_len[OPT_STAGES]);
 
   a_mask_inside_options :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -574,7 +574,7 @@ module wt_synack_build #(
   logic unused_request;
   assign unused_request = ^{in_req.l3_offset, in_req.l4_offset, in_req.l4_length,
                             in_req.opt.malformed, in_req.opt.mss, in_req.opt.ws_shift,
-                            in_req.opt.sackp_present, in_req.opt.tsecr, in_beat.keep,
+                            in_req.opt.sackp_present, in_beat.keep,
                             in_beat.user, nop_frame[OPT_FIRST-1:0],
                             nop_frame[WINDOW_BYTES-1:HEADER_END]};
 

@@ -226,8 +226,7 @@ module wt_verdict_records #(
   end
 
   logic unused_hdr;
-  assign unused_hdr = ^{hdr.is_ip, hdr.ports_valid, hdr.src_addr, hdr.dst_addr, hdr.src_port,
-                        hdr.dst_port};
+  assign unused_hdr = ^{hdr.ports_valid, hdr.src_addr, hdr.dst_addr, hdr.src_port, hdr.dst_port};
 
   // record order
   a_policy_after_hdr :
