@@ -66,30 +66,35 @@ which costs about five times the cells of plain stages.
 IPv6 extension headers are walked beside the decode (``wt_rx_ip6_walk``) in
 the same cycle. Every header of the four walked kinds is a multiple of
 8 bytes long. The second header can therefore only start 8 to 72 bytes
-after the first one inside the window, and a TCP header whose flags are
-inside the window 8 to 56 bytes after the fixed IPv6 header. The walk picks
-the second header's first four bytes with a nine-way byte mux and the ports
-and flags with a seven-way one, instead of realigning the window. For example,
-a hop-by-hop header with *Hdr Ext Len* 1 followed by a fragment header puts
-the TCP header 24 bytes behind the IPv6 header, the third of the seven
-positions. Two choices are ours where the specification is silent. A second
-header whose first four bytes do not all lie inside the window fails the
-walk, because we cannot tell a later fragment from a first one there. Bytes
-past the frame's end read as zero, as for the IPv4 true-offset read, so a
-frame cut inside its extension headers usually walks into a third header and
-fails, and one cut just before the TCP flags reads them as zero.
+after the first one, and a TCP header whose flags lie inside the window
+only 8 to 56 bytes after the fixed IPv6 header. The walk picks the second
+header's first four bytes with a nine-way byte mux and the ports and flags
+with a seven-way one, instead of realigning the window. For example, a
+hop-by-hop header with *Hdr Ext Len* 1 followed by a fragment header puts
+the TCP header 24 bytes after the fixed IPv6 header, the third of the seven
+positions.
+
+Three choices are ours where the specification is silent. When the second
+header's next-header byte lies past the window, the walk fails. When the
+offset of a second fragment header lies past the window, a later fragment
+cannot be told from a first one, so the walk fails unless its next header
+makes the frame not TCP either way. Bytes past the frame's end read as zero,
+as for the IPv4 true-offset read, so a frame cut inside its extension
+headers usually walks into a third header and fails, and one cut just before
+the TCP flags reads them as zero.
 
 The option parser decodes all 40 byte positions as if an option started at
-each, then walks them in a start chain of five stages with eight positions
+each, then walks them in a start chain of four stages with ten positions
 each. Every position already knows where the next option would start, and a
 stage only settles which of its positions really start an option and notes
 where MSS, window scale and timestamp begin. Known kinds have a fixed
-length, so their fit is checked against the header length at decode. An unknown option only has to have its length byte inside, and its
-next-start pointer saturates, so one that runs past the header leaves the
-chain pointer beyond the header end, which the chain checks once at its end.
-The option bytes wait in a delay RAM meanwhile, and the values are read from
-them at those positions in the last cycle by byte shifters with one constant
-shift a level, which keeps only the bytes read in the logic cone.
+length, so their fit is checked against the header length at decode. An
+unknown option only has to have its length byte inside, and its next-start
+pointer saturates, so one that runs past the header leaves the chain pointer
+beyond the header end, which the chain checks once at its end. The option
+bytes wait in a delay RAM meanwhile, and the values are read from them at
+those positions in the last cycle by byte shifters with one constant shift a
+level, which keeps only the bytes read in the logic cone.
 
 The checksum unit sums each beat as 32 masked 16-bit words on the frame's
 own alignment and accumulates them per frame. The range is computed from

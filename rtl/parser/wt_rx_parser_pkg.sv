@@ -62,7 +62,7 @@ package wt_rx_parser_pkg;
   localparam logic [7:0] OPT_LEN_TS = 8'd10;
 
   // option chain pipeline
-  localparam int unsigned OPT_STEP = 8;
+  localparam int unsigned OPT_STEP = 10;
   localparam int unsigned OPT_STAGES = OPT_BYTES / OPT_STEP;
 
   typedef logic [BEAT_BYTES-1:0][7:0] beat_bytes_t;
