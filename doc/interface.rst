@@ -205,6 +205,9 @@ third extension header follows, or when any byte it must read (a next
 header or length byte, or the TCP flags byte of the header found) lies past
 byte 127.
 
+Bytes past the frame's last byte read as zero in the walk and in every read
+at a true offset.
+
 For example, with no VLAN tag and one 8-byte hop-by-hop header, the TCP
 header starts at byte 62 and its flags are byte 75. Behind two VLAN tags, a
 24-byte routing header and a fragment header with offset zero, it starts at
