@@ -7,6 +7,10 @@ import shlex
 import subprocess
 import sys
 import time
+import zlib
+
+# Verilator plusargs for a random initial state, with a fixed seed per test name
+RANDOM_RESET = "+verilator+rand+reset+2"
 
 
 def read_list(path):
@@ -32,14 +36,31 @@ def read_known(path):
     return known
 
 
+def seed_of(name):
+    return zlib.crc32(name.encode()) % 2147483646 + 1
+
+
+def read_timings(path):
+    timings = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) == 2:
+                    timings[fields[0]] = float(fields[1])
+    return timings
+
+
 def run_one(test, results):
     name, timeout, command = test
     log_path = os.path.join(results, name + ".log")
+    args = shlex.split(command) + [RANDOM_RESET, "+verilator+seed+%d" % seed_of(name)]
     start = time.time()
     with open(log_path, "w") as log:
+        log.write("command: %s\n" % " ".join(args))
+        log.flush()
         try:
-            proc = subprocess.run(shlex.split(command), stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
+            proc = subprocess.run(args, stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
             code = proc.returncode
         except subprocess.TimeoutExpired:
             code = "timeout"
@@ -58,7 +79,7 @@ def main():
     parser.add_argument("--list", action="append", default=[])
     parser.add_argument("--results", required=True)
     parser.add_argument("--known")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS") or os.cpu_count()))
     parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
 
@@ -68,9 +89,18 @@ def main():
         tests = [test for test in tests if test[0] in args.only]
     known = read_known(args.known)
 
+    # the slowest tests of the last run start first, so parallel runs end together
+    timings_path = os.path.join(args.results, "timings.txt")
+    last = read_timings(timings_path)
+    order = sorted(tests, key=lambda t: -last.get(t[0], 0.0))
+
     passed = failed = known_failed = 0
+    results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, ok, detail, seconds in pool.map(lambda t: run_one(t, args.results), tests):
+        futures = [pool.submit(run_one, test, args.results) for test in order]
+        for future in concurrent.futures.as_completed(futures):
+            name, ok, detail, seconds = future.result()
+            results[name] = seconds
             if ok:
                 state = "pass"
                 passed += 1
@@ -80,7 +110,12 @@ def main():
             else:
                 state = "FAIL"
                 failed += 1
-            print("%-32s %-12s %6.1fs  %s" % (name, state, seconds, detail))
+            print("%-32s %-12s %6.1fs  %s" % (name, state, seconds, detail), flush=True)
+    with open(timings_path, "w") as handle:
+        for name, seconds in results.items():
+            handle.write("%s %.1f\n" % (name, seconds))
+    slowest = sorted(results.items(), key=lambda item: -item[1])[:5]
+    print("slowest: " + ", ".join("%s %.0fs" % item for item in slowest))
     for name in known:
         if name not in [test[0] for test in tests]:
             print("known issue %s names no listed test" % name)

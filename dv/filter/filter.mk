@@ -9,6 +9,7 @@ FILTER_BINS := $(foreach c,0 1 2,$(BUILD)/obj_filter$(c)/wt_filter_tb)
 build-filter: $(FILTER_BINS)
 
 $(BUILD)/obj_filter%/wt_filter_tb: $(FILTER_SRC) rtl/lint/waivers.vlt
-	$(VERILATOR) --binary --timing -Wall --assert -j $(JOBS) --top-module wt_filter_tb \
+	$(VERILATOR) --binary --timing -Wall --assert --x-initial unique --x-assign unique \
+		-j $(JOBS) --top-module wt_filter_tb \
 		-GCONFIG=$* -Mdir $(BUILD)/obj_filter$* -o wt_filter_tb rtl/lint/waivers.vlt dv/lint/tb.vlt $(FILTER_SRC) \
 		|| { echo "BUILD FAILED"; exit 1; }

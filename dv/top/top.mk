@@ -2,14 +2,31 @@
 
 TOP_TB_SRC := dv/common/wt_tb_pkg.sv dv/top/wt_synp_tb.sv dv/common/wt_tb_dpi.c
 TOP_TB_DEPS := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_F)) $(wildcard dv/common/*) \
-	$(wildcard dv/top/*.sv dv/top/*.svh) sw/wt_synp_regs.h
+	$(wildcard dv/top/*.sv dv/top/*.svh) sw/wt_synp_regs.h dv/top/top.mk
+TOP_OBJ := $(BUILD)/obj_top
+
+# The test processes are C++ coroutines of tens of thousands of lines, which gcc takes
+# minutes to optimize and which run only between clock edges. Generated files that are
+# mostly coroutine code are therefore built at -O0 with the other run-once code, and the
+# rest, which evaluates the design every cycle, at -O1.
+TOP_COROUTINE_AWK := FNR == 1 { inside = 0 } /^VlCoroutine .*\{$$/ { inside = 1 } \
+	inside { coroutine[FILENAME]++ } /^}/ { inside = 0 } { total[FILENAME]++ } \
+	END { for (f in total) if (2 * coroutine[f] > total[f]) print substr(f, 1, length(f) - 4) }
+TOP_PREFIX := Vwt_synp_tb
 
 .PHONY: build-top
-build-top: $(BUILD)/obj_top/wt_synp_tb
+build-top: $(TOP_OBJ)/wt_synp_tb
 
-$(BUILD)/obj_top/wt_synp_tb: $(TOP_TB_DEPS) rtl/lint/waivers.vlt dv/top/wt_synp_tb.vlt
-	$(VERILATOR) --binary --timing -Wall --assert -j $(JOBS) --output-split 20000 \
-		--top-module wt_synp_tb -Mdir $(BUILD)/obj_top -Idv/common -Idv/top \
-		-CFLAGS "-I$(CURDIR)/sw -O1" -LDFLAGS -lcrypto -o wt_synp_tb \
+$(TOP_OBJ)/wt_synp_tb: $(TOP_TB_DEPS) rtl/lint/waivers.vlt dv/top/wt_synp_tb.vlt
+	mkdir -p $(TOP_OBJ)
+	$(VERILATOR) --cc --exe --main --timing -Wall --assert --x-initial unique --x-assign unique \
+		--output-split 20000 --top-module wt_synp_tb -Mdir $(TOP_OBJ) -Idv/common -Idv/top \
+		-CFLAGS "-I$(CURDIR)/sw" -LDFLAGS -lcrypto -o wt_synp_tb \
 		rtl/lint/waivers.vlt dv/top/wt_synp_tb.vlt -f $(RTL_F) $(TOP_TB_SRC) \
+		|| { echo "BUILD FAILED"; exit 1; }
+	cd $(TOP_OBJ) && for file in $$(awk '$(TOP_COROUTINE_AWK)' $(TOP_PREFIX)*.cpp); do \
+		sed -i "/^  $$file \\\\$$/d" $(TOP_PREFIX)_classes.mk && \
+		echo "VM_CLASSES_SLOW += $$file" >> $(TOP_PREFIX)_classes.mk; \
+	done
+	$(MAKE) -C $(TOP_OBJ) -f $(TOP_PREFIX).mk -j $(JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 \
 		|| { echo "BUILD FAILED"; exit 1; }

@@ -1,5 +1,11 @@
 // Top-level testbench of wt_synp_top
 
+// clock for the tasks of testbench classes
+interface wt_tb_clock_if (
+    input logic clk
+);
+endinterface
+
 module wt_synp_tb;
   import wt_synp_pkg::*;
   import wt_tb_pkg::*;
@@ -8,10 +14,14 @@ module wt_synp_tb;
   localparam int LATENCY_LIMIT = 80;
 
   logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
+  logic   rst_n = 1'b1;
   longint cycle = 0;
 
   always #1 clk = ~clk;
+
+  // Reset falls at time zero, because an asynchronous reset that starts low has no edge and
+  // would leave the random initial state in the flops until the first clock edge.
+  initial rst_n = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -111,6 +121,7 @@ module wt_synp_tb;
   );
 
   wt_model model = new();
+  wt_tb_clock_if clock_if (.clk(clk));
 
   `include "wt_synp_tb_agents.svh"
   `include "wt_synp_tb_tests.svh"

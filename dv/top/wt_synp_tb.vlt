@@ -24,6 +24,9 @@ lint_off -rule UNUSEDPARAM -file "*dv/top/*"
 lint_off -rule WIDTHEXPAND -file "*dv/*"
 lint_off -rule WIDTHTRUNC -file "*dv/*"
 
+// The clock interface and the register client class sit in the testbench files that use them.
+lint_off -rule DECLFILENAME -file "*dv/top/*"
+
 // Class headers are included into the testbench package, so their names differ from the file.
 lint_off -rule DECLFILENAME -file "*dv/common/*"
 

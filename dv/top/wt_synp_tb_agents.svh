@@ -396,14 +396,91 @@ bit axil_done[int];
 bit axil_skew = 1'b1;
 longint axil_hold_until = 0;
 
+// Register transfers of the tests wait in a class task. A module task would be inlined
+// at each of its call sites into the test coroutine, which then takes most of the build.
+class wt_axil_client;
+  virtual wt_tb_clock_if clock;
+  axil_request_t posted[$];
+  bit done[int];
+  bit [1:0] response[int];
+  bit [31:0] read_data[int];
+  int next_id = 1 << 30;
+
+  function new(virtual wt_tb_clock_if source);
+    clock = source;
+  endfunction
+
+  task automatic transfer(bit write, int address, bit [31:0] data, bit [3:0] strobe,
+                          output bit [31:0] value, output bit [1:0] answer);
+    axil_request_t r;
+    int waited = 0;
+    r.write = write;
+    r.address = address;
+    r.data = data;
+    r.strobe = strobe;
+    r.id = next_id++;
+    done[r.id] = 0;
+    posted.push_back(r);
+    while (!done[r.id]) begin
+      @(posedge clock.clk);
+      waited++;
+      if (waited > 2001) begin
+        tb_error($sformatf("register %s %03x hangs", write ? "write to" : "read of", address));
+        break;
+      end
+    end
+    value = read_data.exists(r.id) ? read_data[r.id] : 32'hDEAD_BEEF;
+    answer = response.exists(r.id) ? response[r.id] : 2'b11;
+    done.delete(r.id);
+    response.delete(r.id);
+    read_data.delete(r.id);
+  endtask
+
+  task automatic write_named(string name, int n, bit [31:0] data, bit expect_error,
+                             bit [3:0] strobe);
+    bit [31:0] unused;
+    bit [1:0] answer;
+    transfer(1, wt_dpi_reg(name, n), data, strobe, unused, answer);
+    if (answer != (expect_error ? 2'b10 : 2'b00)) begin
+      tb_error($sformatf("write of %s(%0d) answered %0d", name, n, answer));
+    end
+  endtask
+
+  task automatic read_named(string name, int n, output bit [31:0] data);
+    bit [1:0] answer;
+    transfer(0, wt_dpi_reg(name, n), 32'h0, 4'h0, data, answer);
+    if (answer != 2'b00) tb_error($sformatf("read of %s(%0d) answered %0d", name, n, answer));
+  endtask
+endclass
+
+wt_axil_client axil = new(clock_if);
+
+// a request is done, and a class waiter sees it
+function automatic void axil_complete(int id);
+  axil_done[id] = 1;
+  if (axil.done.exists(id)) begin
+    axil.done[id] = 1;
+    if (axil_response.exists(id)) axil.response[id] = axil_response[id];
+    if (axil_read_data.exists(id)) axil.read_data[id] = axil_read_data[id];
+  end
+endfunction
+
 always @(posedge clk) begin
+  // requests of class waiters join the queues
+  while (axil.posted.size() > 0) begin
+    automatic axil_request_t r = axil.posted.pop_front();
+    axil_done[r.id] = 0;
+    if (r.write) write_queue.push_back(r);
+    else read_queue.push_back(r);
+  end
+
   if (!rst_n) begin
     // requests in flight are lost
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid  <= 1'b0;
     s_axil_arvalid <= 1'b0;
-    if (write_busy) axil_done[write_active.id] = 1;
-    if (read_busy) axil_done[read_active.id] = 1;
+    if (write_busy) axil_complete(write_active.id);
+    if (read_busy) axil_complete(read_active.id);
     write_busy = 0;
     read_busy  = 0;
     // a read held for the first cycle after reset goes out on the releasing edge
@@ -430,7 +507,7 @@ always @(posedge clk) begin
         tb_error("write response without a complete write");
       end else begin
         axil_response[write_active.id] = s_axil_bresp;
-        axil_done[write_active.id] = 1;
+        axil_complete(write_active.id);
         model.write_register(write_active.address, write_active.data, write_accepted, cycle,
                              s_axil_bresp);
         write_busy = 0;
@@ -467,7 +544,7 @@ always @(posedge clk) begin
       end else begin
         axil_read_data[read_active.id] = s_axil_rdata;
         axil_response[read_active.id] = s_axil_rresp;
-        axil_done[read_active.id] = 1;
+        axil_complete(read_active.id);
         read_busy = 0;
       end
     end
@@ -484,63 +561,21 @@ end
 
 task automatic axil_write(int address, bit [31:0] data, output bit [1:0] response,
                           input bit [3:0] strobe = 4'hF);
-  axil_request_t r;
-  int id;
-  longint start = cycle;
-  id = axil_id;
-  axil_id++;
-  r.write = 1;
-  r.address = address;
-  r.data = data;
-  r.strobe = strobe;
-  r.id = id;
-  axil_done[id] = 0;
-  write_queue.push_back(r);
-  while (!axil_done[id]) begin
-    @(posedge clk);
-    if (cycle - start > 2000) begin
-      tb_error($sformatf("register write to %03x hangs", address));
-      break;
-    end
-  end
-  response = axil_response.exists(id) ? axil_response[id] : 2'b11;
+  bit [31:0] unused;
+  axil.transfer(1, address, data, strobe, unused, response);
 endtask
 
 task automatic axil_read(int address, output bit [31:0] data, output bit [1:0] response);
-  axil_request_t r;
-  int id;
-  longint start = cycle;
-  id = axil_id;
-  axil_id++;
-  r.write = 0;
-  r.address = address;
-  r.id = id;
-  axil_done[id] = 0;
-  read_queue.push_back(r);
-  while (!axil_done[id]) begin
-    @(posedge clk);
-    if (cycle - start > 2000) begin
-      tb_error($sformatf("register read of %03x hangs", address));
-      break;
-    end
-  end
-  data = axil_read_data.exists(id) ? axil_read_data[id] : 32'hDEAD_BEEF;
-  response = axil_response.exists(id) ? axil_response[id] : 2'b11;
+  axil.transfer(0, address, 32'h0, 4'h0, data, response);
 endtask
 
 // register access by name through the register header
 task automatic reg_write(string name, int n, bit [31:0] data, bit expect_error = 0);
-  bit [1:0] response;
-  axil_write(wt_dpi_reg(name, n), data, response);
-  if (response != (expect_error ? 2'b10 : 2'b00)) begin
-    tb_error($sformatf("write of %s(%0d) answered %0d", name, n, response));
-  end
+  axil.write_named(name, n, data, expect_error, 4'hF);
 endtask
 
 task automatic reg_read(string name, int n, output bit [31:0] data);
-  bit [1:0] response;
-  axil_read(wt_dpi_reg(name, n), data, response);
-  if (response != 2'b00) tb_error($sformatf("read of %s(%0d) answered %0d", name, n, response));
+  axil.read_named(name, n, data);
 endtask
 
 // ------------------------------------------------------------------ clients and host agent
@@ -674,8 +709,10 @@ function automatic void clear_traffic();
   host_tx_queue.delete();
   host_tx_expected.delete();
   clients_by_serial.delete();
-  foreach (write_queue[i]) axil_done[write_queue[i].id] = 1;
-  foreach (read_queue[i]) axil_done[read_queue[i].id] = 1;
+  foreach (axil.posted[i]) axil_complete(axil.posted[i].id);
+  axil.posted.delete();
+  foreach (write_queue[i]) axil_complete(write_queue[i].id);
+  foreach (read_queue[i]) axil_complete(read_queue[i].id);
   write_queue.delete();
   read_queue.delete();
 endfunction
