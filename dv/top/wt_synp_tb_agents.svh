@@ -737,9 +737,11 @@ endtask
 task automatic apply_reset(int cycles = 10);
   rst_n <= 1'b0;
   clear_traffic();
-  host_tx_discard_next = 1;
   repeat (cycles) @(posedge clk);
   rst_n <= 1'b1;
+
+  // the input discards up to its first TLAST, which ends a frame cut by the reset if there is one
+  host_tx_discard_next = host_tx_current == null;
   model.reset(cycle + 1);
   rx_beat_cycles.delete();
   host_ready_low_last = (host_ready_percent < 100) ? cycle : -1;

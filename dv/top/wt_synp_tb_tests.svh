@@ -980,6 +980,7 @@ task automatic run_test(string name);
     "measure_flood": test_measure_flood();
     "registers": test_register_map();
     "counters": test_counter_table();
+    "soak": test_soak();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
