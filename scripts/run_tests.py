@@ -111,8 +111,9 @@ def main():
                 state = "FAIL"
                 failed += 1
             print("%-32s %-12s %6.1fs  %s" % (name, state, seconds, detail), flush=True)
+    last.update(results)
     with open(timings_path, "w") as handle:
-        for name, seconds in results.items():
+        for name, seconds in sorted(last.items()):
             handle.write("%s %.1f\n" % (name, seconds))
     slowest = sorted(results.items(), key=lambda item: -item[1])[:5]
     print("slowest: " + ", ".join("%s %.0fs" % item for item in slowest))
