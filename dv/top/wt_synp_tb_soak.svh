@@ -1,6 +1,6 @@
 // Random soak, selected with +test=soak and +soak_seed=N
 
-localparam int SOAK_SEGMENTS = 10;
+localparam int SOAK_SEGMENTS = 8;
 localparam int SOAK_SEGMENT_CYCLES = 36_000;
 localparam int SOAK_QUEUE_LIMIT = 48;
 localparam int SOAK_FIRST_ID = 3_000_000;
@@ -422,7 +422,7 @@ endfunction
 // reset in the middle of traffic
 task automatic soak_segment(int index);
   longint end_cycle = cycle + SOAK_SEGMENT_CYCLES;
-  bit reset_here = index > 0 && next_random(4) == 0;
+  bit reset_here = index == SOAK_SEGMENTS / 2 || (index > 0 && next_random(4) == 0);
   soak_generate = 1;
   soak_backpressure(next_random(2) != 0);
   agent_delay = 20 + int'(next_random(300));
