@@ -418,8 +418,8 @@ function automatic void soak_show_missing();
   end
 endfunction
 
-// traffic runs while the three threads work; the segment ends quiet and checked, or with a
-// reset in the middle of traffic
+// Traffic runs while the three threads work, and the segment ends quiet and checked. Some
+// segments then go on with a short burst that a reset cuts in mid-traffic.
 task automatic soak_segment(int index);
   longint end_cycle = cycle + SOAK_SEGMENT_CYCLES;
   bit reset_here = index == SOAK_SEGMENTS / 2 || (index > 0 && next_random(4) == 0);
