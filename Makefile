@@ -8,7 +8,7 @@ RTL_F := rtl/wt_synp.f
 VERILATOR ?= verilator
 PYTHON ?= $(BUILD)/venv/bin/python
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants coverage clean
 
 all: lint elab test
 
@@ -46,6 +46,7 @@ include dv/top/top.mk
 include dv/filter/filter.mk
 include dv/budget/budget.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 -include syn/syn.mk
 
 clean:

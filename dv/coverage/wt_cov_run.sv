@@ -1,0 +1,21 @@
+// Names the coverage data file of a run after its test, seed and filter size
+module wt_cov_run #(
+    parameter int unsigned INDEX_W = 16
+) ();
+
+  import "DPI-C" function void wt_cov_data_file(input string name);
+
+  // Parallel runs must not share the default data file, and every run writes
+  // one file, so the merge can count runs against the test lists.
+  initial begin
+    string test;
+    string seed;
+    string name;
+    if (!$value$plusargs("test=%s", test)) test = "default";
+    name = test;
+    if ($value$plusargs("seed=%s", seed)) name = {name, "_s", seed};
+    name = $sformatf("%s/%s_i%0d.dat", `WT_COVERAGE_DIR, name, INDEX_W);
+    wt_cov_data_file(name);
+  end
+
+endmodule

@@ -84,6 +84,12 @@ Verible, Yosys with read_slang, SymbiYosys and Yices must be on PATH.
 `make synth` needs the OpenROAD flow in `$FLOW_HOME`. `make mutants` runs
 the mutant rows of the filter and the host unit.
 
+`make coverage` runs the test lists on binaries built with Verilator
+coverage and checks line and branch coverage of `rtl/` and the cover
+points against their targets. It is `make test COVERAGE=1` followed by
+`make coverage-check`, so CI can take its test results from the same pass;
+`dv/coverage/README.rst` has the details.
+
 ## Measured results
 
 Figures from the runs named in the last column, on the RTL of this
