@@ -1,5 +1,4 @@
-# Coverage: `make test COVERAGE=1` runs the test lists on instrumented binaries,
-# `make coverage-check` merges their data and checks it, `make coverage` does both
+# Coverage of the RTL from one instrumented test pass
 
 COVERAGE ?= 0
 COVERAGE_DIR := $(BUILD)/coverage
@@ -11,7 +10,7 @@ COVERAGE_TOP_SRC := $(COVERAGE_FILTER_SRC) dv/coverage/wt_cov_parser.sv \
 	dv/coverage/wt_cov_top_bind.sv
 COVERAGE_BINS := $(BUILD)/obj_top/wt_synp_tb $(FILTER_BINS)
 
-.PHONY: coverage coverage-check coverage-clean
+.PHONY: coverage coverage-check coverage-clean coverage-clean-all
 
 # A binary is rebuilt whenever it was built in the other mode.
 $(BUILD)/coverage_mode.$(COVERAGE):
@@ -47,6 +46,5 @@ coverage:
 
 clean: coverage-clean-all
 
-.PHONY: coverage-clean-all
 coverage-clean-all:
 	rm -rf $(COVERAGE_DIR) $(BUILD)/coverage_mode.*

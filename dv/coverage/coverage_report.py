@@ -88,6 +88,9 @@ def check(args, out):
         raise CoverageError("every listed run must write one data file; a run that crashed or "
                             "timed out writes none, and a stale file must be removed")
 
+    # the merge skips lines it cannot read, so every file is parsed here first
+    for path in files:
+        read_points(path)
     merged = os.path.join(args.output, "merged.dat")
     subprocess.run(["verilator_coverage", "--write", merged] + files, check=True)
     subprocess.run(["verilator_coverage", "--annotate", os.path.join(args.output, "annotated"),
