@@ -48,7 +48,9 @@ module wt_cov_command #(
       && (cpl_data.status == STATUS_FULL) && stash_full;
   assign owner_deleted = completed && owner_valid && chain_busy
       && (cpl_data.opcode == OP_DELETE) && (cpl_data.status == STATUS_DONE)
-      && (cpl_data.fp == owner_fp) && (pair_name(cpl_data.index, cpl_data.fp) == owner_pair);
+      && (cpl_data.fp == owner_fp) && (pair_name(
+      cpl_data.index, cpl_data.fp
+  ) == owner_pair);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -45,9 +45,10 @@ module wt_cov_cookie #(
   end
 
   covergroup cookie_cg;
-    epoch_cp: coverpoint {result.check, result.previous, valid} {
-      bins current_valid = {3'b101};
-      bins previous_valid = {3'b111};
+    epoch_cp: coverpoint {
+      result.check, result.previous, valid
+    } {
+      bins current_valid = {3'b101}; bins previous_valid = {3'b111};
     }
     isn_wrap_cp: coverpoint {result.isn_wraps, valid} {bins valid = {2'b11};}
     cookie_wrap_cp: coverpoint result.cookie_wraps {bins checked = {1'b1};}

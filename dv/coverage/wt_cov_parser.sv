@@ -55,14 +55,14 @@ module wt_cov_parser #(
         frame = waiting.pop_front();
         if (frame.usable && (frame.vlan_count == 2'd2) && !opt.malformed) begin
           mss_straddles = opt.mss_present && straddles(frame.l4_offset, opt.mss_offset, MSS_BYTES);
-          ws_straddles = opt.ws_present && straddles(frame.l4_offset, opt.ws_offset, WS_BYTES);
-          ts_straddles = opt.ts_present && straddles(frame.l4_offset, opt.ts_offset, TS_BYTES);
+          ws_straddles  = opt.ws_present && straddles(frame.l4_offset, opt.ws_offset, WS_BYTES);
+          ts_straddles  = opt.ts_present && straddles(frame.l4_offset, opt.ts_offset, TS_BYTES);
           straddle_cov.sample();
         end
       end
       if (hdr_valid) begin
         waiting.push_back('{usable: hdr.is_tcp && !hdr.malformed, vlan_count: hdr.vlan_count,
-                            l4_offset: hdr.l4_offset});
+                          l4_offset: hdr.l4_offset});
       end
     end
   end

@@ -1,12 +1,12 @@
 // Classification rows against the mode columns
 module wt_cov_verdict (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      valid,
-    input logic                [1:0] column,
-    input wt_synp_pkg::wt_action_e   action,
-    input wt_synp_pkg::wt_class_e    class_id,
-    input wt_synp_pkg::wt_drop_e     drop
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          valid,
+    input logic                    [1:0] column,
+    input wt_synp_pkg::wt_action_e       action,
+    input wt_synp_pkg::wt_class_e        class_id,
+    input wt_synp_pkg::wt_drop_e         drop
 );
 
   import wt_synp_pkg::*;
