@@ -8,6 +8,15 @@ RTL_F := rtl/wt_synp.f
 VERILATOR ?= verilator
 PYTHON ?= $(BUILD)/venv/bin/python
 
+# Compiler cache for the Verilator builds. The mutant copies share the cache of
+# this checkout, and paths under each copy are hashed relative to it, so a copy
+# recompiles only the files its one-line change touches.
+OBJCACHE ?= $(shell command -v ccache >/dev/null 2>&1 && echo ccache)
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 .PHONY: all lint lint-verilator lint-slang elab test mutants coverage clean
 
 all: lint elab test
