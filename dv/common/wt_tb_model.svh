@@ -26,8 +26,8 @@ typedef struct packed {
   bit [127:0] addr;
   bit [15:0] port;
   bit [1:0] mode;
-  bit [31:0] high;
-  bit [31:0] low;
+  bit [23:0] high;
+  bit [23:0] low;
 } wt_policy_entry_t;
 
 typedef wt_policy_entry_t [POLICY_ENTRIES:0] wt_policy_table_t;
@@ -51,9 +51,23 @@ typedef struct packed {
   bit cut;
 } wt_meta_bits_t;
 
-// Cycle windows after a frame's first beat, from the unit interface table
-localparam int WIN_POLICY_LO = 1;
-localparam int WIN_POLICY_HI = T_POLICY + 2;
+// Counter indexes, checked against the register header in the model self-test
+localparam int CNT_RX_FRAMES = 0;
+localparam int CNT_FWD_FRAMES = 1;
+localparam int CNT_HOST_DROP = 2;
+localparam int CNT_SYNACK_SENT = 3;
+localparam int CNT_SYNACK_TX_DROP = 4;
+localparam int CNT_DROP_BAD_SYN = 5;
+localparam int CNT_DROP_EXC_SYN = 6;
+localparam int CNT_DROP_MALFORMED = 7;
+localparam int CNT_DROP_SYN_FLAGS = 8;
+localparam int CNT_DROP_NO_COOKIE = 9;
+localparam int NUM_COUNTERS = 10;
+localparam bit [23:0] RATE_MAX = 24'hFF_FFFF;
+
+// Cycle windows after a frame's first beat, from the unit interface table. The
+// policy match starts when the header record reaches the policy unit.
+localparam int AT_POLICY = T_HDR;
 localparam int WIN_LOOKUP_LO = T_DIGEST;
 localparam int WIN_LOOKUP_HI = T_HIT;
 localparam int WIN_COOKIE_LO = T_DIGEST - 2;
@@ -68,11 +82,6 @@ class wt_outcome;
   wt_drop_e drop;
   bit pending_write;
   bit bad_syn;
-  bit count_hit;
-  bit count_cookie_valid;
-  bit count_cookie_invalid;
-  bit count_would_answer;
-  bit count_would_drop;
   bit [31:0] cookie;
   bit [4:0] epoch;
   bit [127:0] cookie_key;
@@ -96,7 +105,7 @@ class wt_outcome;
     return {
       text(),
       $sformatf(
-          " %x %x %0d %0d %0d", meta, care, count_hit, count_cookie_valid, count_cookie_invalid
+          " %x %x", meta, care
       )
     };
   endfunction
@@ -144,7 +153,8 @@ class wt_pending_rec;
   int order;
 endclass
 
-// Rate meters of every policy index for one assumed window phase
+// Rate meters of every policy index for one assumed window phase. A window
+// starts at next_boundary, so its last cycle is next_boundary - 1.
 class wt_meter;
   bit phase_unknown;
   longint phase;
@@ -152,8 +162,8 @@ class wt_meter;
   longint next_boundary;
   longint count[POLICY_ENTRIES+1];
   bit engaged[POLICY_ENTRIES+1];
-  longint engaged_at[POLICY_ENTRIES+1];
-  longint grace_length[POLICY_ENTRIES+1];
+  longint grace_end_early[POLICY_ENTRIES+1];
+  longint grace_end_late[POLICY_ENTRIES+1];
 
   function new(longint phase, longint window);
     this.phase = phase;
@@ -162,28 +172,42 @@ class wt_meter;
     foreach (count[i]) begin
       count[i] = 0;
       engaged[i] = 0;
-      engaged_at[i] = -1;
-      grace_length[i] = 0;
+      grace_end_early[i] = -1;
+      grace_end_late[i] = -1;
     end
   endfunction
 
   function void advance(longint now, input wt_policy_table_t table_entries);
     while (next_boundary <= now) begin
       foreach (count[i]) begin
-        if (engaged[i] && count[i] <= longint'(table_entries[i].low)) engaged[i] = 0;
+        if (engaged[i] && count[i] <= longint'(table_entries[i].low)) begin
+          engaged[i] = 0;
+          grace_end_early[i] = -1;
+          grace_end_late[i] = -1;
+        end
         count[i] = 0;
       end
       next_boundary += window;
     end
   endfunction
 
-  function void count_syn(int index, longint now, longint grace,
+  // first cycle after the grace period of an entry engaging at a cycle of [early, late]
+  function longint grace_end(longint engaged_at, int grace_windows);
+    longint first = next_boundary;
+    if (grace_windows == 0) return -1;
+    // a window end in the cycle of engaging does not count
+    while (first - 1 <= engaged_at) first += window;
+    return first + longint'(grace_windows - 1) * window;
+  endfunction
+
+  // the SYN of a frame that started at cycle start reaches the meter inside [early, late]
+  function void count_syn(int index, longint early, longint late, int grace_windows,
                           input wt_policy_table_t table_entries);
-    count[index]++;
+    if (count[index] < longint'(RATE_MAX)) count[index]++;
     if (!engaged[index] && count[index] > longint'(table_entries[index].high)) begin
       engaged[index] = 1;
-      engaged_at[index] = now;
-      grace_length[index] = grace;
+      grace_end_early[index] = grace_end(early, grace_windows);
+      grace_end_late[index] = grace_end(late, grace_windows);
     end
   endfunction
 endclass
@@ -203,9 +227,18 @@ class wt_model;
   bit [15:0] adv_mss;
   int max_frame_len;
   longint pending_age;
-  longint grace_cycles;
+  int grace_windows;
   longint rate_window;
-  wt_policy_table_t staged;
+  wt_policy_entry_t staged;
+
+  // timestamp counter: each restart of the prescaler opens a segment
+  longint stamp_from_early[$];
+  longint stamp_from_late[$];
+  longint stamp_period[$];
+  longint stamp_base_low[$];
+  longint stamp_base_high[$];
+  int tsval_checked;
+  int tsval_exact;
 
   // values with the cycle window in which each took effect
   wt_policy_table_t policy_values[$];
@@ -238,8 +271,18 @@ class wt_model;
   int last_synack_serial = -1;
   bit host_drops_allowed;
   bit tx_drops_allowed;
-  longint counters[29];
+  longint counters[NUM_COUNTERS];
   bit [31:0] synack_tsvals[$];
+
+  // outcomes the counters no longer show, for the tests' own expectations
+  longint forwarded[CLASS_MONITOR+1];
+  longint would_answer;
+  longint would_drop;
+  longint frames_cut;
+  longint inserts_done;
+  longint inserts_failed;
+  longint deletes_done;
+  longint deletes_missing;
 
   function new();
     reset(0);
@@ -271,13 +314,18 @@ class wt_model;
     adv_mss = 16'(wt_dpi_const("ADV_MSS_RESET"));
     max_frame_len = int'(wt_dpi_const("MAX_FRAME_LEN_RESET"));
     pending_age = wt_dpi_const("PENDING_AGE_RESET");
-    grace_cycles = wt_dpi_const("GRACE_CYCLES_RESET");
+    grace_windows = int'(wt_dpi_const("GRACE_WINDOWS_RESET"));
     rate_window = wt_dpi_const("RATE_WINDOW_RESET");
-    for (int i = 0; i <= POLICY_ENTRIES; i++) begin
-      staged[i] = '0;
-      staged[i].high = 32'(wt_dpi_const("POLICY_RATE_HIGH_RESET"));
-    end
-    table_entries = staged;
+    staged = '0;
+    staged.high = 24'(wt_dpi_const("POLICY_RATE_HIGH_RESET"));
+    for (int i = 0; i <= POLICY_ENTRIES; i++) table_entries[i] = staged;
+    stamp_from_early = '{now - 2};
+    stamp_from_late = '{now + 2};
+    stamp_period = '{wt_dpi_const("EPOCH_PRESCALE_RESET") + 1};
+    stamp_base_low = '{0};
+    stamp_base_high = '{0};
+    tsval_checked = 0;
+    tsval_exact = 0;
     policy_values.delete();
     policy_from.delete();
     policy_until.delete();
@@ -311,13 +359,31 @@ class wt_model;
     tx_drops_allowed = 0;
     foreach (counters[i]) counters[i] = 0;
     synack_tsvals.delete();
+    foreach (forwarded[i]) forwarded[i] = 0;
+    would_answer = 0;
+    would_drop = 0;
+    frames_cut = 0;
+    inserts_done = 0;
+    inserts_failed = 0;
+    deletes_done = 0;
+    deletes_missing = 0;
   endfunction
 
   // ---------------------------------------------------------------- register writes
 
   function void write_register(int address, bit [31:0] data, longint accepted, longint responded,
-                               bit [1:0] response);
+                               bit [1:0] response, bit [3:0] strobe = 4'hF);
+    bit [31:0] old_value;
     if (response != 2'(wt_dpi_const("RESP_OKAY"))) return;
+
+    // commits act only on byte 0, registers keep the bytes whose strobe is low
+    if (address == wt_dpi_reg("POLICY_COMMIT", 0) || address == wt_dpi_reg("KEY_COMMIT", 0)) begin
+      if (!strobe[0]) return;
+      data = {24'h0, data[7:0]};
+    end else if (address != wt_dpi_reg("FLOW_KEY_COMMIT", 0) && strobe != 4'hF) begin
+      old_value = register_value(address);
+      for (int b = 0; b < 4; b++) if (!strobe[b]) data[8*b+:8] = old_value[8*b+:8];
+    end
     for (int w = 0; w < 4; w++) begin
       if (address == wt_dpi_reg("FLOW_KEY", w)) flow_key[32*w+:32] = data;
       if (address == wt_dpi_reg("COOKIE_KEY", w)) cookie_key_shadow[32*w+:32] = data;
@@ -350,33 +416,101 @@ class wt_model;
       if (max_frame_len > 16384) max_frame_len = 16384;
     end
     if (address == wt_dpi_reg("PENDING_AGE", 0)) pending_age = longint'(data);
-    if (address == wt_dpi_reg("GRACE_CYCLES", 0)) grace_cycles = longint'(data);
+    if (address == wt_dpi_reg("GRACE_WINDOWS", 0)) grace_windows = int'(data[7:0]);
     if (address == wt_dpi_reg("RATE_WINDOW", 0)) rate_window = (data == 0) ? 1 : longint'(data);
-    if (address == wt_dpi_reg("DEFAULT_MODE", 0)) staged[POLICY_DEFAULT].mode = data[1:0];
-    if (address == wt_dpi_reg("DEFAULT_RATE_HIGH", 0)) staged[POLICY_DEFAULT].high = data;
-    if (address == wt_dpi_reg("DEFAULT_RATE_LOW", 0)) staged[POLICY_DEFAULT].low = data;
-    for (int n = 0; n < POLICY_ENTRIES; n++) begin
-      if (address == wt_dpi_reg("POLICY_ADDR0", n)) staged[n].addr[127:96] = data;
-      if (address == wt_dpi_reg("POLICY_ADDR1", n)) staged[n].addr[95:64] = data;
-      if (address == wt_dpi_reg("POLICY_ADDR2", n)) staged[n].addr[63:32] = data;
-      if (address == wt_dpi_reg("POLICY_ADDR3", n)) staged[n].addr[31:0] = data;
-      if (address == wt_dpi_reg("POLICY_MATCH", n)) begin
-        staged[n].prefix = data[7:0];
-        staged[n].ip6 = data[8];
-        staged[n].any_port = data[9];
-        staged[n].valid = data[10];
-        staged[n].port = data[31:16];
-      end
-      if (address == wt_dpi_reg("POLICY_MODE", n)) staged[n].mode = data[1:0];
-      if (address == wt_dpi_reg("POLICY_RATE_HIGH", n)) staged[n].high = data;
-      if (address == wt_dpi_reg("POLICY_RATE_LOW", n)) staged[n].low = data;
+    if (address == wt_dpi_reg("EPOCH_PRESCALE", 0)) restart_stamp(data, accepted, responded);
+    if (address == wt_dpi_reg("POLICY_ADDR0", 0)) staged.addr[127:96] = data;
+    if (address == wt_dpi_reg("POLICY_ADDR1", 0)) staged.addr[95:64] = data;
+    if (address == wt_dpi_reg("POLICY_ADDR2", 0)) staged.addr[63:32] = data;
+    if (address == wt_dpi_reg("POLICY_ADDR3", 0)) staged.addr[31:0] = data;
+    if (address == wt_dpi_reg("POLICY_MATCH", 0)) begin
+      staged.prefix = data[7:0];
+      staged.ip6 = data[8];
+      staged.any_port = data[9];
+      staged.valid = data[10];
+      staged.port = data[31:16];
     end
-    if (address == wt_dpi_reg("POLICY_COMMIT", 0)) begin
-      wt_policy_table_t table_entries;
-      table_entries = staged;
-      policy_values.push_back(table_entries);
-      policy_from.push_back(accepted);
-      policy_until.push_back(responded);
+    if (address == wt_dpi_reg("POLICY_MODE", 0)) staged.mode = data[1:0];
+    if (address == wt_dpi_reg("POLICY_RATE_HIGH", 0)) staged.high = data[23:0];
+    if (address == wt_dpi_reg("POLICY_RATE_LOW", 0)) staged.low = data[23:0];
+    if (address == wt_dpi_reg("POLICY_COMMIT", 0)) commit_policy(int'(data[4:0]), accepted, responded);
+  endfunction
+
+  // what a register holds, for writes with byte strobes; keys hold what they do not show
+  function bit [31:0] register_value(int address);
+    if (address == wt_dpi_reg("POLICY_ADDR0", 0)) return staged.addr[127:96];
+    if (address == wt_dpi_reg("POLICY_ADDR1", 0)) return staged.addr[95:64];
+    if (address == wt_dpi_reg("POLICY_ADDR2", 0)) return staged.addr[63:32];
+    if (address == wt_dpi_reg("POLICY_ADDR3", 0)) return staged.addr[31:0];
+    if (address == wt_dpi_reg("POLICY_MATCH", 0)) begin
+      return {staged.port, 5'h0, staged.valid, staged.any_port, staged.ip6, staged.prefix};
+    end
+    if (address == wt_dpi_reg("POLICY_MODE", 0)) return {30'h0, staged.mode};
+    if (address == wt_dpi_reg("POLICY_RATE_HIGH", 0)) return {8'h0, staged.high};
+    if (address == wt_dpi_reg("POLICY_RATE_LOW", 0)) return {8'h0, staged.low};
+    if (address == wt_dpi_reg("TTL", 0)) return {16'h0, hop_limit, ttl};
+    if (address == wt_dpi_reg("WINDOW", 0)) return {12'h0, adv_wscale, window};
+    if (address == wt_dpi_reg("ADV_MSS", 0)) return {16'h0, adv_mss};
+    if (address == wt_dpi_reg("GRACE_WINDOWS", 0)) return 32'(grace_windows);
+    if (address == wt_dpi_reg("PENDING_AGE", 0)) return 32'(pending_age);
+    if (address == wt_dpi_reg("EPOCH_PRESCALE", 0)) return 32'(stamp_period[stamp_period.size()-1] - 1);
+    for (int w = 0; w < 4; w++) begin
+      if (address == wt_dpi_reg("FLOW_KEY", w)) return flow_key[32*w+:32];
+      if (address == wt_dpi_reg("COOKIE_KEY", w)) return cookie_key_shadow[32*w+:32];
+    end
+    for (int i = 0; i < MSS_ENTRIES; i++) begin
+      if (address == wt_dpi_reg("MSS", i)) return {16'h0, mss_shadow[i]};
+    end
+    return '0;
+  endfunction
+
+  // the staging entry replaces one table entry; the default takes mode and thresholds only
+  function void commit_policy(int index, longint accepted, longint responded);
+    wt_policy_table_t table_entries;
+    if (index > POLICY_ENTRIES) return;
+    table_entries = policy_values[policy_values.size()-1];
+    if (index == POLICY_DEFAULT) begin
+      table_entries[index].mode = staged.mode;
+      table_entries[index].high = staged.high;
+      table_entries[index].low  = staged.low;
+    end else begin
+      table_entries[index] = staged;
+    end
+    policy_values.push_back(table_entries);
+    policy_from.push_back(accepted);
+    policy_until.push_back(responded);
+  endfunction
+
+  // ---------------------------------------------------------------- timestamp counter
+
+  // A prescaler write restarts the prescaler in the cycle after the write takes
+  // effect. The counter keeps its value; two cycles of slack cover the tick phase.
+  function void restart_stamp(bit [31:0] prescale, longint accepted, longint responded);
+    longint low;
+    longint high;
+    stamp_bounds(accepted, low, high);
+    stamp_base_low.push_back(low);
+    stamp_bounds(responded + 1, low, high);
+    stamp_base_high.push_back(high);
+    stamp_from_early.push_back(accepted - 1);
+    stamp_from_late.push_back(responded + 3);
+    stamp_period.push_back(longint'(prescale) + 1);
+  endfunction
+
+  // lowest and highest value the timestamp counter can hold in a cycle
+  function void stamp_bounds(longint at, output longint low, output longint high);
+    low  = 64'h7FFF_FFFF_FFFF_FFFF;
+    high = -1;
+    for (int i = 0; i < stamp_period.size(); i++) begin
+      longint next_late = (i + 1 < stamp_period.size()) ? stamp_from_late[i+1] : 64'h7FFF_FFFF_FFFF_FFFF;
+      longint ticks_low;
+      longint ticks_high;
+      if (at < stamp_from_early[i] && i > 0) continue;
+      if (at > next_late) continue;
+      ticks_low = (at > stamp_from_late[i]) ? (at - stamp_from_late[i]) / stamp_period[i] : 0;
+      ticks_high = (at > stamp_from_early[i]) ? (at - stamp_from_early[i]) / stamp_period[i] : 0;
+      if (stamp_base_low[i] + ticks_low < low) low = stamp_base_low[i] + ticks_low;
+      if (stamp_base_high[i] + ticks_high > high) high = stamp_base_high[i] + ticks_high;
     end
   endfunction
 
@@ -627,7 +761,7 @@ class wt_model;
       live[c.key] -= 1;
       live_total -= 1;
       c.effect = 0;
-      counters[22]++;
+      inserts_failed++;
       return;
     end
     if (status != expected) begin
@@ -641,9 +775,9 @@ class wt_model;
                expected
                ));
     end
-    if (c.opcode == 1 && status == 0) counters[21]++;
-    if (c.opcode == 2 && status == 0) counters[23]++;
-    if (c.opcode == 2 && status == 2) counters[24]++;
+    if (c.opcode == 1 && status == 0) inserts_done++;
+    if (c.opcode == 2 && status == 0) deletes_done++;
+    if (c.opcode == 2 && status == 2) deletes_missing++;
   endfunction
 
   function bit commands_idle();
@@ -745,11 +879,10 @@ class wt_model;
 
   static function void column(wt_parsed p, wt_column_e col, bit hit, bit pend, bit cookie_valid,
                               bit grace, output wt_kind_e kind, output wt_class_e class_id,
-                              output wt_drop_e drop, output bit reached);
+                              output wt_drop_e drop);
     kind = KIND_FORWARD;
     class_id = CLASS_PASS;
     drop = DROP_NONE;
-    reached = 0;
     if (!p.is_tcp && !p.exception) return;
     if (p.exception) begin
       if (col != COLUMN_ENGAGED) return;
@@ -778,7 +911,6 @@ class wt_model;
       end
       return;
     end
-    reached = 1;
     if (col == COLUMN_OFF) return;
     if (hit) class_id = CLASS_HIT;
     else if (pend) class_id = CLASS_PENDING;
@@ -799,7 +931,6 @@ class wt_model;
     wt_kind_e kind;
     wt_class_e class_id;
     wt_drop_e drop;
-    bit reached;
     bit cookie_valid = 0;
     bit [15:0] mss = 0;
     bit [9:0] field = 0;
@@ -808,9 +939,7 @@ class wt_model;
     if (policy_index == 31 || mode == MODE_OFF) col = COLUMN_OFF;
     else if (mode == MODE_MONITOR || mode == MODE_PROXY) col = COLUMN_ENGAGED;
     else col = engaged ? COLUMN_ENGAGED : COLUMN_IDLE;
-    column(p, col, hit, pend, cookie_valid, grace && mode == MODE_THRESHOLD, kind, class_id, drop,
-           reached);
-    if (policy_index == 31) col = COLUMN_OFF;
+    column(p, col, hit, pend, cookie_valid, grace && mode == MODE_THRESHOLD, kind, class_id, drop);
 
     o.meta = '0;
     o.care = '0;
@@ -825,18 +954,11 @@ class wt_model;
       o.care.monitor_action = '1;
       o.care.monitor_drop = '1;
       if (kind == KIND_FORWARD) o.care.monitor_class = '1;
-      o.count_would_answer = kind == KIND_ANSWER;
-      o.count_would_drop   = kind == KIND_DROP;
     end else begin
       o.kind = kind;
       o.class_id = class_id;
       o.drop = drop;
       o.pending_write = kind == KIND_FORWARD && class_id == CLASS_TAGGED;
-    end
-    if (reached && col != COLUMN_OFF) begin
-      o.count_hit = hit;
-      o.count_cookie_valid = p.check_cookie() && cookie_valid;
-      o.count_cookie_invalid = p.check_cookie() && !cookie_valid;
     end
     o.bad_syn = kind == KIND_ANSWER && (p.ip_bad || p.tcp_bad || f.mac_error);
     if (o.kind == KIND_ANSWER) begin
@@ -885,10 +1007,7 @@ class wt_model;
     f.parsed = parse_frame(f.data);
     frames.push_back(f);
     by_serial[f.serial] = f;
-    counters[0]++;
-    if (f.parsed.ip_checked && f.parsed.ip_bad) counters[15]++;
-    if (f.parsed.tcp_checked && f.parsed.tcp_bad && !f.parsed.exception) counters[16]++;
-    if (f.mac_error) counters[17]++;
+    counters[CNT_RX_FRAMES]++;
   endfunction
 
   function void process(wt_frame_rec f);
@@ -906,7 +1025,7 @@ class wt_model;
     bit grace_values[$];
     string seen[string];
 
-    policy_candidates(k + WIN_POLICY_LO, k + WIN_POLICY_HI, tables);
+    policy_candidates(k + AT_POLICY, k + AT_POLICY, tables);
     epoch_candidates(k + WIN_COOKIE_LO, k + WIN_COOKIE_HI, states);
     key = flow_key_at(k + T_HDR, key_ambiguous);
     if (key_ambiguous)
@@ -937,12 +1056,11 @@ class wt_model;
           engaged_values.push_back(1);
           grace_values.push_back(0);
         end else if (index != 31) begin
-          longint since = k - meters[m].engaged_at[index];
+          // the frame looks at the meter somewhere inside its policy stage
           bit engaged = meters[m].engaged[index];
           engaged_values.push_back(engaged);
-          if (!engaged || since >= meters[m].grace_length[index] + TIME_SLACK)
-            grace_values.push_back(0);
-          else if (since < meters[m].grace_length[index] - TIME_SLACK) grace_values.push_back(1);
+          if (!engaged || k + 1 >= meters[m].grace_end_late[index]) grace_values.push_back(0);
+          else if (k + T_POLICY + 2 < meters[m].grace_end_early[index]) grace_values.push_back(1);
           else begin
             grace_values.push_back(0);
             engaged_values.push_back(engaged);
@@ -991,7 +1109,9 @@ class wt_model;
     if (p.plain_syn() && f.policy_index != 31) begin
       wt_policy_table_t table_entries;
       table_entries = policy_values[tables[0]];
-      foreach (meters[m]) meters[m].count_syn(f.policy_index, k, grace_cycles, table_entries);
+      foreach (meters[m]) begin
+        meters[m].count_syn(f.policy_index, k + 1, k + T_POLICY + 2, grace_windows, table_entries);
+      end
     end
     f.processed = 1;
   endfunction
@@ -1025,8 +1145,22 @@ class wt_model;
     end
     expected = expected_synack(f, o);
     if (f.parsed.ts_present && f.seen_data.size() == expected.size()) begin
+      // The TSval is the timestamp counter at a cycle the specification leaves
+      // open, so it is checked against the counter's range from the SYN's first
+      // beat to the SYN-ACK's last.
       int at = f.parsed.l4 + f.parsed.ts_offset + 2;
-      for (int i = 0; i < 4; i++) expected[at+i] = f.seen_data[at+i];
+      bit [31:0] tsval = get32(f.seen_data, at);
+      longint low;
+      longint high;
+      longint ignored;
+      stamp_bounds(f.start_cycle, low, ignored);
+      stamp_bounds(f.seen_cycle, ignored, high);
+      if (longint'(tsval) < low || longint'(tsval) > high) begin
+        why = $sformatf("TSval %0d outside the timestamp counter's range %0d to %0d", tsval, low,
+                        high);
+        return 0;
+      end
+      put32(expected, at, tsval);
       fix_tcp_checksum(expected, f.parsed);
     end
     if (f.seen_data != expected) begin
@@ -1094,22 +1228,20 @@ class wt_model;
 
   function void tally(wt_frame_rec f);
     wt_outcome o = f.final_outcome;
-    if (o.count_hit) counters[20]++;
-    if (o.count_cookie_valid) counters[18]++;
-    if (o.count_cookie_invalid) counters[19]++;
-    if (o.count_would_answer) counters[27]++;
-    if (o.count_would_drop) counters[28]++;
+    if (o.class_id == CLASS_MONITOR && o.meta.monitor_action == ACT_ANSWER) would_answer++;
+    if (o.class_id == CLASS_MONITOR && o.meta.monitor_action == ACT_DROP) would_drop++;
     case (f.seen)
       SEEN_HOST: begin
-        counters[1+int'(o.class_id)]++;
-        if (f.data.size() > max_frame_len) counters[25]++;
+        counters[CNT_FWD_FRAMES]++;
+        forwarded[o.class_id]++;
+        if (f.data.size() > max_frame_len) frames_cut++;
       end
-      SEEN_SYNACK: counters[8]++;
+      SEEN_SYNACK: counters[CNT_SYNACK_SENT]++;
       default: begin
-        if (o.kind == KIND_FORWARD) counters[26]++;
-        else if (o.kind == KIND_ANSWER && o.bad_syn) counters[14]++;
-        else if (o.kind == KIND_ANSWER) counters[9]++;
-        else counters[9+int'(o.drop)]++;
+        if (o.kind == KIND_FORWARD) counters[CNT_HOST_DROP]++;
+        else if (o.kind == KIND_ANSWER && o.bad_syn) counters[CNT_DROP_BAD_SYN]++;
+        else if (o.kind == KIND_ANSWER) counters[CNT_SYNACK_TX_DROP]++;
+        else counters[CNT_DROP_EXC_SYN-1+int'(o.drop)]++;
       end
     endcase
   endfunction
@@ -1193,6 +1325,15 @@ class wt_model;
     f.seen = SEEN_SYNACK;
     f.seen_data = data;
     f.seen_cycle = cycle;
+    if (f.parsed.ts_present) begin
+      longint low;
+      longint high;
+      longint ignored;
+      stamp_bounds(f.start_cycle, low, ignored);
+      stamp_bounds(cycle, ignored, high);
+      tsval_checked++;
+      if (low == high) tsval_exact++;
+    end
     check_frame(f, 0);
   endfunction
 
@@ -1261,11 +1402,8 @@ class wt_model;
         length = d[l4+position+1];
         if (kind == 2 && position == p.mss_offset) put16(d, l4 + position + 2, adv_mss);
         else if (kind == 3 && position == p.ws_offset) d[l4+position+2] = 8'(adv_wscale);
-        else
-        if (kind == 4) begin
-        end else if (kind == 8 && position == p.ts_offset) begin
-          put32(d, l4 + position + 6, p.tsval);
-        end else begin
+        else if (kind == 8 && position == p.ts_offset) put32(d, l4 + position + 6, p.tsval);
+        else if (!(kind inside {8'd2, 8'd3, 8'd4, 8'd8})) begin
           for (int i = 0; i < length; i++) d[l4+position+i] = 8'd1;
         end
         position += length;

@@ -341,10 +341,8 @@ function automatic wt_parsed parse_frame(const ref bytes_t data);
       p.src_addr[127-8*i-:8] = data[p.l3+8+i];
       p.dst_addr[127-8*i-:8] = data[p.l3+24+i];
     end
-    if (next inside {0, 43, 44, 50, 51, 60, 135, 139, 140, 253, 254}) begin
-      p.exception = 1;
-      p.exc_ip6_ext = 1;
-      p.possible_syn = 1;
+    if (next inside {0, 43, 44, 60, 50, 51, 135, 139, 140, 253, 254}) begin
+      walk_ip6(data, p, next);
       return p;
     end
     if (next != 6) return p;
@@ -421,6 +419,61 @@ function automatic wt_parsed parse_frame(const ref bytes_t data);
     end
   end
   return p;
+endfunction
+
+// IPv6 extension headers inside the 128-byte window: up to two of hop-by-hop,
+// routing, destination options and fragment, then TCP at most at byte 114
+function automatic void walk_ip6(const ref bytes_t data, input wt_parsed p, input bit [7:0] first);
+  bit [7:0] next = first;
+  int offset = p.l3 + 40;
+  int headers = 0;
+  p.exception = 1;
+  p.exc_ip6_ext = 1;
+  while (next inside {0, 43, 44, 60}) begin
+    bit [7:0] after;
+    // a header whose next-header byte lies outside the window cannot be walked
+    if (headers == 2 || offset + 1 > 127) begin
+      p.possible_syn = 1;
+      return;
+    end
+    after = data[offset];
+    headers++;
+    if (next == 44) begin
+      p.exc_fragment = 1;
+      if (get16(data, offset + 2) >> 3 != 0) begin
+        // a later fragment carries no TCP header
+        if (after != 6) begin
+          p.exception = 0;
+          p.exc_ip6_ext = 0;
+          p.exc_fragment = 0;
+        end
+        return;
+      end
+      offset += 8;
+    end else begin
+      offset += 8 * (int'(data[offset+1]) + 1);
+    end
+    next = after;
+  end
+  if (next != 6) begin
+    if (next inside {50, 51, 135, 139, 140, 253, 254}) p.possible_syn = 1;
+    else begin
+      p.exception = 0;
+      p.exc_ip6_ext = 0;
+      p.exc_fragment = 0;
+    end
+    return;
+  end
+  if (offset + 13 > 127) begin
+    p.possible_syn = 1;
+    return;
+  end
+  p.l4 = offset;
+  p.ports_valid = 1;
+  p.src_port = get16(data, p.l4);
+  p.dst_port = get16(data, p.l4 + 2);
+  p.flags = data[p.l4+13];
+  p.possible_syn = p.flags[TCP_SYN];
 endfunction
 
 // Plain SipHash-2-4 in SystemVerilog, checked against OpenSSL in the model self-test

@@ -509,7 +509,7 @@ always @(posedge clk) begin
         axil_response[write_active.id] = s_axil_bresp;
         axil_complete(write_active.id);
         model.write_register(write_active.address, write_active.data, write_accepted, cycle,
-                             s_axil_bresp);
+                             s_axil_bresp, write_active.strobe);
         write_busy = 0;
       end
     end
@@ -751,26 +751,26 @@ endtask
 task automatic check_counters();
   bit [31:0] low;
   bit [31:0] high;
-  longint value[29];
-  longint forwarded = 0;
-  longint disposed;
+  longint value[NUM_COUNTERS];
+  longint disposed = 0;
   model.finish(cycle);
-  for (int k = 0; k < 29; k++) begin
+  for (int k = 0; k < NUM_COUNTERS; k++) begin
     reg_read("COUNTER_LO", k, low);
     reg_read("COUNTER_HI", k, high);
     value[k] = {high, low};
   end
-  for (int k = 1; k <= 7; k++) forwarded += value[k];
-  disposed = forwarded + value[26] + value[8] + value[9] + value[10] + value[11] + value[12] +
-      value[13] + value[14];
-  if (value[0] != disposed) begin
-    tb_error($sformatf("conservation: RX_FRAMES %0d, dispositions %0d", value[0], disposed));
+  for (int k = CNT_FWD_FRAMES; k < NUM_COUNTERS; k++) disposed += value[k];
+  if (value[CNT_RX_FRAMES] != disposed) begin
+    tb_error($sformatf("conservation: RX_FRAMES %0d, dispositions %0d", value[CNT_RX_FRAMES],
+                       disposed));
   end
   $display(
-      "counters: rx %0d pass %0d exc %0d hit %0d pend %0d tag %0d grace %0d mon %0d sent %0d txdrop %0d drops %0d/%0d/%0d/%0d badsyn %0d ins %0d/%0d del %0d cut %0d hostdrop %0d",
+      "counters: rx %0d fwd %0d hostdrop %0d sent %0d txdrop %0d badsyn %0d drops %0d/%0d/%0d/%0d; classes %0d/%0d/%0d/%0d/%0d/%0d/%0d; inserts %0d/%0d deletes %0d/%0d; TSval %0d checked, %0d exact",
       value[0], value[1], value[2], value[3], value[4], value[5], value[6], value[7], value[8],
-      value[9], value[10], value[11], value[12], value[13], value[14], value[21], value[22], value[23],
-      value[25], value[26]);
+      value[9], model.forwarded[0], model.forwarded[1], model.forwarded[2], model.forwarded[3],
+      model.forwarded[4], model.forwarded[5], model.forwarded[6], model.inserts_done,
+      model.inserts_failed, model.deletes_done, model.deletes_missing, model.tsval_checked,
+      model.tsval_exact);
   if ($test$plusargs("verbose")) begin
     foreach (model.frames[i]) begin
       wt_frame_rec f = model.frames[i];
@@ -778,7 +778,7 @@ task automatic check_counters();
                f.seen.name(), f.final_outcome == null ? "-" : f.final_outcome.text());
     end
   end
-  for (int k = 0; k < 29; k++) begin
+  for (int k = 0; k < NUM_COUNTERS; k++) begin
     if (value[k] != model.counters[k]) begin
       tb_error($sformatf("counter %0d reads %0d, model %0d", k, value[k], model.counters[k]));
     end

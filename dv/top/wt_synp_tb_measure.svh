@@ -9,7 +9,7 @@ localparam int MEASURE_FLOOD_CYCLES = 200_000;
 localparam int MEASURE_COMMAND_PERIOD = 85;
 localparam int MEASURE_FILTER_SLOTS = 262_144;
 localparam int MEASURE_STASH_ENTRIES = 16;
-localparam int MEASURE_COUNTERS = 29;
+localparam int MEASURE_COUNTERS = NUM_COUNTERS;
 
 // ------------------------------------------------------------------ flows
 
@@ -248,35 +248,16 @@ endfunction
 
 function automatic string measure_counter_name(int k);
   case (k)
-    0: return "RX_FRAMES";
-    1: return "FWD_PASS";
-    2: return "FWD_EXCEPTION";
-    3: return "FWD_HIT";
-    4: return "FWD_PENDING";
-    5: return "FWD_TAGGED";
-    6: return "FWD_GRACE";
-    7: return "FWD_MONITOR";
-    8: return "SYNACK_SENT";
-    9: return "SYNACK_TX_DROP";
-    10: return "DROP_EXC_SYN";
-    11: return "DROP_MALFORMED";
-    12: return "DROP_SYN_FLAGS";
-    13: return "DROP_NO_COOKIE";
-    14: return "DROP_BAD_SYN";
-    15: return "IP_CSUM_ERRORS";
-    16: return "TCP_CSUM_ERRORS";
-    17: return "MAC_ERRORS";
-    18: return "COOKIE_VALID";
-    19: return "COOKIE_INVALID";
-    20: return "FILTER_HITS";
-    21: return "INSERTS_DONE";
-    22: return "INSERTS_FAILED";
-    23: return "DELETES_DONE";
-    24: return "DELETES_NOT_FOUND";
-    25: return "HOST_CUT";
-    26: return "HOST_DROP";
-    27: return "MON_WOULD_ANSWER";
-    28: return "MON_WOULD_DROP";
+    CNT_RX_FRAMES: return "RX_FRAMES";
+    CNT_FWD_FRAMES: return "FWD_FRAMES";
+    CNT_HOST_DROP: return "HOST_DROP";
+    CNT_SYNACK_SENT: return "SYNACK_SENT";
+    CNT_SYNACK_TX_DROP: return "SYNACK_TX_DROP";
+    CNT_DROP_BAD_SYN: return "DROP_BAD_SYN";
+    CNT_DROP_EXC_SYN: return "DROP_EXC_SYN";
+    CNT_DROP_MALFORMED: return "DROP_MALFORMED";
+    CNT_DROP_SYN_FLAGS: return "DROP_SYN_FLAGS";
+    CNT_DROP_NO_COOKIE: return "DROP_NO_COOKIE";
     default: return "?";
   endcase
 endfunction
@@ -294,8 +275,8 @@ endtask
 
 function automatic longint measure_dispositions();
   longint total = 0;
-  for (int k = 1; k <= 14; k++) total += measure_counter_value[k];
-  return total + measure_counter_value[26];
+  for (int k = CNT_FWD_FRAMES; k < NUM_COUNTERS; k++) total += measure_counter_value[k];
+  return total;
 endfunction
 
 // ------------------------------------------------------------------ fill to 95%
@@ -438,7 +419,10 @@ task automatic measure_fill(bit check_failures);
     end
   end
   model.live_total += int'(measure_total);
-  for (int k = 21; k <= 24; k++) model.counters[k] += scratch.counters[k];
+  model.inserts_done += scratch.inserts_done;
+  model.inserts_failed += scratch.inserts_failed;
+  model.deletes_done += scratch.deletes_done;
+  model.deletes_missing += scratch.deletes_missing;
   measure_follow(0);
 
   reg_read("FILTER_COUNT", 0, filter_count);
@@ -564,7 +548,7 @@ task automatic test_measure_flood();
   measure_fill(0);
   measure_read_counters();
   frames_before = measure_counter_value[0];
-  synack_before = measure_counter_value[8];
+  synack_before = measure_counter_value[CNT_SYNACK_SENT];
   filter_before = measure_total;
   measure_latency_clear();
   measure_command_worst = 0;
@@ -651,8 +635,9 @@ task automatic test_measure_flood();
   $display("MEASURE flood: %0d frames of 64 bytes over %0d cycles from cycle %0d, largest gap between frame starts %0d cycle(s), %0d not accepted",
            serials.size(), MEASURE_FLOOD_CYCLES, flood_start, largest_gap, not_accepted + rx_not_accepted);
   $display("MEASURE flood: RX_FRAMES grew by %0d, SYNACK_SENT by %0d, HOST_DROP %0d, SYNACK_TX_DROP %0d",
-           measure_counter_value[0] - frames_before, measure_counter_value[8] - synack_before,
-           measure_counter_value[26], measure_counter_value[9]);
+           measure_counter_value[CNT_RX_FRAMES] - frames_before,
+           measure_counter_value[CNT_SYNACK_SENT] - synack_before,
+           measure_counter_value[CNT_HOST_DROP], measure_counter_value[CNT_SYNACK_TX_DROP]);
   $display("MEASURE flood: RX_FRAMES %0d, dispositions %0d", measure_counter_value[0],
            measure_dispositions());
   $display("MEASURE flood: %0d commands, one every %0d cycles (%0d inserts, %0d failed; %0d deletes, %0d not found)",
@@ -669,7 +654,8 @@ task automatic test_measure_flood();
 
   if (largest_gap != 1 || not_accepted + rx_not_accepted != 0) tb_error("flood: a frame was not accepted in its cycle");
   if (measure_counter_value[0] - frames_before != serials.size()) tb_error("flood: RX_FRAMES does not match the frames sent");
-  if (measure_counter_value[26] != 0 || measure_counter_value[9] != 0) tb_error("flood: frames dropped");
+  if (measure_counter_value[CNT_HOST_DROP] != 0 || measure_counter_value[CNT_SYNACK_TX_DROP] != 0)
+    tb_error("flood: frames dropped");
   if (measure_counter_value[0] != measure_dispositions()) tb_error("flood: frames not conserved");
   if (measure_command_worst >= MEASURE_COMMAND_PERIOD) tb_error("flood: a command waited a whole period");
   if (inserts_failed * 10_000 > inserts) tb_error("flood: insert failures above 1 in 10,000");
@@ -786,8 +772,8 @@ function automatic void register_map_build();
                header_value("EPOCH_LENGTH_RESET"), '1);
   register_add("RATE_WINDOW", wt_dpi_reg("RATE_WINDOW", 0), ACCESS_RW,
                header_value("RATE_WINDOW_RESET"), '1);
-  register_add("GRACE_CYCLES", wt_dpi_reg("GRACE_CYCLES", 0), ACCESS_RW,
-               header_value("GRACE_CYCLES_RESET"), '1);
+  register_add("GRACE_WINDOWS", wt_dpi_reg("GRACE_WINDOWS", 0), ACCESS_RW,
+               header_value("GRACE_WINDOWS_RESET"), header_value("GRACE_WINDOWS_MASK"));
   register_add("TTL", wt_dpi_reg("TTL", 0), ACCESS_RW, header_value("TTL_RESET"),
                header_value("TTL_IPV4_MASK") | header_value("TTL_HOP_LIMIT_MASK"));
   register_add("WINDOW", wt_dpi_reg("WINDOW", 0), ACCESS_RW, header_value("WINDOW_RESET"),
@@ -801,26 +787,18 @@ function automatic void register_map_build();
   register_add("PENDING_AGE", wt_dpi_reg("PENDING_AGE", 0), ACCESS_RW,
                header_value("PENDING_AGE_RESET"), '1);
   register_add("POLICY_COMMIT", wt_dpi_reg("POLICY_COMMIT", 0), ACCESS_WO, '0, '0, 0);
-  register_add("DEFAULT_MODE", wt_dpi_reg("DEFAULT_MODE", 0), ACCESS_RW,
-               header_value("DEFAULT_MODE_RESET"), header_value("DEFAULT_MODE_MASK"));
-  register_add("DEFAULT_RATE_HIGH", wt_dpi_reg("DEFAULT_RATE_HIGH", 0), ACCESS_RW,
-               header_value("DEFAULT_RATE_HIGH_RESET"), '1);
-  register_add("DEFAULT_RATE_LOW", wt_dpi_reg("DEFAULT_RATE_LOW", 0), ACCESS_RW,
-               header_value("DEFAULT_RATE_LOW_RESET"), '1);
-  for (int n = 0; n < POLICY_ENTRIES; n++) begin
-    for (int w = 0; w < 4; w++) begin
-      register_add($sformatf("POLICY_ADDR%0d(%0d)", w, n), wt_dpi_reg($sformatf("POLICY_ADDR%0d", w), n),
-                   ACCESS_RW, header_value("POLICY_ADDR_RESET"), '1);
-    end
-    register_add($sformatf("POLICY_MATCH(%0d)", n), wt_dpi_reg("POLICY_MATCH", n), ACCESS_RW,
-                 header_value("POLICY_MATCH_RESET"), match_mask);
-    register_add($sformatf("POLICY_MODE(%0d)", n), wt_dpi_reg("POLICY_MODE", n), ACCESS_RW,
-                 header_value("POLICY_MODE_RESET"), header_value("POLICY_MODE_MASK"));
-    register_add($sformatf("POLICY_RATE_HIGH(%0d)", n), wt_dpi_reg("POLICY_RATE_HIGH", n),
-                 ACCESS_RW, header_value("POLICY_RATE_HIGH_RESET"), '1);
-    register_add($sformatf("POLICY_RATE_LOW(%0d)", n), wt_dpi_reg("POLICY_RATE_LOW", n), ACCESS_RW,
-                 header_value("POLICY_RATE_LOW_RESET"), '1);
+  for (int w = 0; w < 4; w++) begin
+    register_add($sformatf("POLICY_ADDR%0d", w), wt_dpi_reg($sformatf("POLICY_ADDR%0d", w), 0),
+                 ACCESS_RW, header_value("POLICY_ADDR_RESET"), '1);
   end
+  register_add("POLICY_MATCH", wt_dpi_reg("POLICY_MATCH", 0), ACCESS_RW,
+               header_value("POLICY_MATCH_RESET"), match_mask);
+  register_add("POLICY_MODE", wt_dpi_reg("POLICY_MODE", 0), ACCESS_RW,
+               header_value("POLICY_MODE_RESET"), header_value("POLICY_MODE_MASK"));
+  register_add("POLICY_RATE_HIGH", wt_dpi_reg("POLICY_RATE_HIGH", 0), ACCESS_RW,
+               header_value("POLICY_RATE_HIGH_RESET"), header_value("POLICY_RATE_HIGH_MASK"));
+  register_add("POLICY_RATE_LOW", wt_dpi_reg("POLICY_RATE_LOW", 0), ACCESS_RW,
+               header_value("POLICY_RATE_LOW_RESET"), header_value("POLICY_RATE_LOW_MASK"));
   for (int k = 0; k < int'(header_value("NUM_COUNTERS")); k++) begin
     register_add($sformatf("COUNTER_LO(%0d)", k), wt_dpi_reg("COUNTER_LO", k), ACCESS_RO, '0, '1);
     register_add($sformatf("COUNTER_HI(%0d)", k), wt_dpi_reg("COUNTER_HI", k), ACCESS_RO, '0, '1);
@@ -1053,13 +1031,13 @@ task automatic register_burst(int count, bit writes, bit reads, output longint w
   register_timing = 1;
   for (int i = 0; i < count; i++) begin
     if (writes) begin
-      int address = wt_dpi_reg("POLICY_RATE_HIGH", i % POLICY_ENTRIES);
+      int address = wt_dpi_reg("POLICY_ADDR", i % 4);
       bit [31:0] data = measure_random32();
       ids.push_back(register_post(1, address, data));
       register_value[address] = data;
     end
     if (reads) begin
-      int address = wt_dpi_reg("POLICY_RATE_LOW", i % POLICY_ENTRIES);
+      int address = wt_dpi_reg("MSS", i % MSS_ENTRIES);
       read_ids.push_back(register_post(0, address, 0));
       read_addresses.push_back(address);
     end
@@ -1088,7 +1066,7 @@ task automatic register_burst(int count, bit writes, bit reads, output longint w
   end
 endtask
 
-// COUNTER_LO then COUNTER_HI of RX_FRAMES and FWD_PASS while frames stream in
+// COUNTER_LO then COUNTER_HI of RX_FRAMES and FWD_FRAMES while frames stream in
 task automatic register_counter_reads();
   longint previous[2];
   int reads = 0;
@@ -1126,9 +1104,9 @@ task automatic register_counter_reads();
       reads++;
     end
   end
-  $display("MEASURE registers: %0d counter reads (COUNTER_LO then COUNTER_HI) while RX_FRAMES and FWD_PASS counted, %0d saw a new value",
+  $display("MEASURE registers: %0d counter reads (COUNTER_LO then COUNTER_HI) while RX_FRAMES and FWD_FRAMES counted, %0d saw a new value",
            reads, changes);
-  $display("MEASURE registers: the high words stay 0 below 2^32 events, so the capture of a carry is not exercised");
+  $display("MEASURE registers: not exercised: a COUNTER_LO read across a carry from bit 31 to bit 32, which needs 2^32 frames (about 10 s of line rate, days of simulation) and no register presets a counter");
   if (changes < 20) tb_error("counters did not change while they were read");
 endtask
 
@@ -1143,8 +1121,8 @@ task automatic test_register_map();
   longint write_gap;
   longint read_gap;
   int unmapped[$] = '{'h014, 'h018, 'h01C, 'h034, 'h03C, 'h054, 'h05C, 'h0A8, 'h0C0, 'h0FC,
-                      'h104, 'h108, 'h10C, 'h11C, 'h180, 'h1FC, 'h4E8, 'h4EC, 'h5FC, 'h608,
-                      'h700, 'hFFC};
+                      'h104, 'h108, 'h10C, 'h110, 'h114, 'h118, 'h11C, 'h180, 'h1FC, 'h220,
+                      'h23C, 'h3FC, 'h450, 'h454, 'h4E8, 'h4EC, 'h5FC, 'h608, 'h700, 'hFFC};
   bit [1:0] okay;
   bit [1:0] slverr;
 
@@ -1156,7 +1134,7 @@ task automatic test_register_map();
   register_checking = 1;
 
   // accesses in the first cycle after reset
-  first_address = wt_dpi_reg("POLICY_ADDR2", 5);
+  first_address = wt_dpi_reg("POLICY_ADDR2", 0);
   register_reset_with_access(first_address, first_data, wt_dpi_reg("ID", 0), write_id, read_id);
   start = cycle;
   while ((!axil_done[write_id] || !axil_done[read_id]) && cycle - start < 200) @(posedge clk);
@@ -1216,7 +1194,7 @@ task automatic test_register_map();
 
   // byte strobes
   for (int strobe = 0; strobe < 16; strobe++) begin
-    int address = wt_dpi_reg("POLICY_ADDR1", strobe);
+    int address = wt_dpi_reg("POLICY_ADDR1", 0);
     bit [31:0] base = 32'h1122_3344 + 32'(strobe);
     bit [31:0] data = 32'hAABB_CCDD;
     bit [31:0] expected = base;
@@ -1225,8 +1203,8 @@ task automatic test_register_map();
     register_write_checked(address, data, okay, 4'(strobe));
     axil_read(address, value, response);
     if (value != expected || response != okay) begin
-      tb_error($sformatf("strobe %b: POLICY_ADDR1(%0d) reads %08x, expected %08x", 4'(strobe), strobe,
-                         value, expected));
+      tb_error($sformatf("strobe %b: POLICY_ADDR1 reads %08x, expected %08x", 4'(strobe), value,
+                         expected));
     end
     register_value[address] = expected;
   end
@@ -1236,6 +1214,16 @@ task automatic test_register_map();
   register_write_checked(wt_dpi_reg("ARB_WEIGHT", 0), 32'h0000_00FF, okay, 4'b0000);
   register_write_checked(wt_dpi_reg("ID", 0), 32'h0000_0000, slverr, 4'b0001);
   register_check_all("after strobes", 0);
+
+  // commits take their field from byte 0 and refuse an index above 16
+  register_write_checked(wt_dpi_reg("POLICY_COMMIT", 0), 32'd17, slverr);
+  register_write_checked(wt_dpi_reg("POLICY_COMMIT", 0), 32'd31, slverr);
+  register_write_checked(wt_dpi_reg("POLICY_COMMIT", 0), 32'h0000_0011, okay, 4'b1110);
+  register_write_checked(wt_dpi_reg("KEY_COMMIT", 0), 32'h0000_0003, okay, 4'b0010);
+  axil_read(wt_dpi_reg("STATUS", 0), value, response);
+  if ((value & (header_value("STATUS_COOKIE_KEY_ARMED_MASK") | header_value("STATUS_MSS_ARMED_MASK"))) != 0)
+    tb_error($sformatf("KEY_COMMIT with wstrb[0] low armed a key: STATUS %08x", value));
+  register_check_all("after commits", 0);
 
   // back to back: writes alone, reads alone, both at once
   // The agent waits for each response before the next request, so the response
@@ -1289,9 +1277,8 @@ task automatic test_counter_table();
 
   setup();
   policy_entry(2, 0, {96'h0, 32'h0A00_0000}, 24, 8443, MODE_MONITOR);
-  policy_entry(4, 0, {96'h0, 32'h0A00_0900}, 24, 443, MODE_THRESHOLD, 32'd0, 32'd0);
-  reg_write("GRACE_CYCLES", 0, 32'd4000);
-  reg_write("POLICY_COMMIT", 0, 32'h1);
+  reg_write("GRACE_WINDOWS", 0, 32'd2);
+  policy_entry(4, 0, {96'h0, 32'h0A00_0900}, 24, 443, MODE_THRESHOLD, 24'd0, 24'd0);
   wait_idle(20);
 
   // handshakes, with segments ahead of the insert

@@ -9,31 +9,49 @@ task automatic write_key(string name, bit [127:0] key);
   for (int w = 0; w < 4; w++) reg_write(name, w, key[32*w+:32]);
 endtask
 
-// policy entry n for a service
-task automatic policy_entry(int n, bit ip6, bit [127:0] address, int prefix, int port,
-                            bit [1:0] mode, bit [31:0] high = 32'hFFFF_FFFF,
-                            bit [31:0] low = 32'h0);
+// a service in the staging entry; a negative port matches any port
+task automatic policy_stage(bit ip6, bit [127:0] address, int prefix, int port, bit [1:0] mode,
+                            bit [23:0] high = RATE_MAX, bit [23:0] low = 24'h0,
+                            bit valid = 1);
   bit [31:0] match = 32'(prefix);
-  match |= 32'(wt_dpi_const("POLICY_MATCH_VALID_MASK"));
+  if (valid) match |= 32'(wt_dpi_const("POLICY_MATCH_VALID_MASK"));
   if (ip6) match |= 32'(wt_dpi_const("POLICY_MATCH_IPV6_MASK"));
   if (port < 0) match |= 32'(wt_dpi_const("POLICY_MATCH_ANY_PORT_MASK"));
   else match |= 32'(port) << wt_dpi_const("POLICY_MATCH_PORT_SHIFT");
-  reg_write("POLICY_ADDR0", n, address[127:96]);
-  reg_write("POLICY_ADDR1", n, address[95:64]);
-  reg_write("POLICY_ADDR2", n, address[63:32]);
-  reg_write("POLICY_ADDR3", n, address[31:0]);
-  reg_write("POLICY_MATCH", n, match);
-  reg_write("POLICY_MODE", n, 32'(mode));
-  reg_write("POLICY_RATE_HIGH", n, high);
-  reg_write("POLICY_RATE_LOW", n, low);
+  reg_write("POLICY_ADDR0", 0, address[127:96]);
+  reg_write("POLICY_ADDR1", 0, address[95:64]);
+  reg_write("POLICY_ADDR2", 0, address[63:32]);
+  reg_write("POLICY_ADDR3", 0, address[31:0]);
+  reg_write("POLICY_MATCH", 0, match);
+  reg_write("POLICY_MODE", 0, 32'(mode));
+  reg_write("POLICY_RATE_HIGH", 0, 32'(high));
+  reg_write("POLICY_RATE_LOW", 0, 32'(low));
+endtask
+
+// the staging entry into entry n, 0 to 15, or 16 for the default
+task automatic policy_commit(int n, bit expect_error = 0);
+  reg_write("POLICY_COMMIT", 0, 32'(n), expect_error);
+endtask
+
+task automatic policy_entry(int n, bit ip6, bit [127:0] address, int prefix, int port,
+                            bit [1:0] mode, bit [23:0] high = RATE_MAX, bit [23:0] low = 24'h0);
+  policy_stage(ip6, address, prefix, port, mode, high, low);
+  policy_commit(n);
+endtask
+
+// the default entry takes only mode and thresholds from the staging entry
+task automatic policy_default(bit [1:0] mode, bit [23:0] high = RATE_MAX, bit [23:0] low = 24'h0);
+  reg_write("POLICY_MODE", 0, 32'(mode));
+  reg_write("POLICY_RATE_HIGH", 0, 32'(high));
+  reg_write("POLICY_RATE_LOW", 0, 32'(low));
+  policy_commit(int'(wt_dpi_const("POLICY_INDEX_DEFAULT")));
 endtask
 
 // the two services every test uses, IPv4 10.0.0.0/24 and IPv6 2001:db8::/64, port 443
 task automatic services(bit [1:0] mode, bit [1:0] default_mode = MODE_OFF);
   policy_entry(0, 0, {96'h0, 32'h0A00_0000}, 24, 443, mode);
   policy_entry(1, 1, {32'h2001_0db8, 96'h0}, 64, 443, mode);
-  reg_write("DEFAULT_MODE", 0, 32'(default_mode));
-  reg_write("POLICY_COMMIT", 0, 32'h1);
+  policy_default(default_mode);
 endtask
 
 task automatic setup(bit [1:0] mode = MODE_PROXY, bit [1:0] default_mode = MODE_OFF);
@@ -146,6 +164,43 @@ task automatic test_model();
     if ($bits(wt_meta_bits_t) != int'(wt_dpi_const("META_WIDTH"))) tb_error("metadata width");
   end
 
+  // counter indexes against the register header
+  begin
+    string names[NUM_COUNTERS] = '{"RX_FRAMES", "FWD_FRAMES", "HOST_DROP", "SYNACK_SENT",
+                                   "SYNACK_TX_DROP", "DROP_BAD_SYN", "DROP_EXC_SYN",
+                                   "DROP_MALFORMED", "DROP_SYN_FLAGS", "DROP_NO_COOKIE"};
+    int indexes[NUM_COUNTERS] = '{CNT_RX_FRAMES, CNT_FWD_FRAMES, CNT_HOST_DROP, CNT_SYNACK_SENT,
+                                  CNT_SYNACK_TX_DROP, CNT_DROP_BAD_SYN, CNT_DROP_EXC_SYN,
+                                  CNT_DROP_MALFORMED, CNT_DROP_SYN_FLAGS, CNT_DROP_NO_COOKIE};
+    foreach (names[i]) begin
+      if (wt_dpi_const({"CNT_", names[i]}) != longint'(indexes[i]))
+        tb_error($sformatf("counter %s index", names[i]));
+    end
+    if (wt_dpi_const("NUM_COUNTERS") != NUM_COUNTERS) tb_error("counter count");
+    if (wt_dpi_const("POLICY_RATE_HIGH_MASK") != longint'(RATE_MAX)) tb_error("rate mask");
+  end
+
+  // the IPv6 walk examples of the specification
+  begin
+    wt_packet p = new();
+    bytes_t data;
+    wt_parsed parsed;
+    p.ip6 = 1;
+    p.src_addr = {32'h2001_0db8, 96'h7};
+    p.dst_addr = {32'h2001_0db8, 96'h443};
+    p.src_port = 16'd4000;
+    p.dst_port = 16'd443;
+    p.flags = 8'h02;
+    p.use_ip6_ext = 1;
+    p.ip6_ext = 8'd0;
+    data = p.to_bytes();
+    parsed = parse_frame(data);
+    if (!parsed.exception || !parsed.exc_ip6_ext || parsed.l4 != 62 || !parsed.possible_syn ||
+        parsed.dst_port != 16'd443) begin
+      tb_error("hop-by-hop walk example");
+    end
+  end
+
   // the specification's alternate-index example
   if (wt_model::alt_index(16'h1234, 12'd1) != 16'hDD2F) tb_error("alternate index example");
   if (wt_model::alt_index(wt_model::alt_index(16'h4321, 12'd77), 12'd77) != 16'h4321) begin
@@ -187,10 +242,9 @@ function automatic wt_packet random_ack(int id, bit ip6 = 0);
   return p;
 endfunction
 
-task automatic expect_counter_at_least(int k, longint minimum, string what);
-  if (model.counters[k] < minimum) begin
-    tb_error($sformatf(
-             "%s: counter %0d is %0d, expected at least %0d", what, k, model.counters[k], minimum));
+task automatic expect_at_least(longint value, longint minimum, string what);
+  if (value < minimum) begin
+    tb_error($sformatf("%s: %0d, expected at least %0d", what, value, minimum));
   end
 endtask
 
@@ -206,7 +260,7 @@ task automatic test_pending();
   end
   wait_idle();
   model.finish(cycle);
-  expect_counter_at_least(4, 10, "segments after the ACK pass as PENDING");
+  expect_at_least(model.forwarded[CLASS_PENDING], 10, "segments after the ACK pass as PENDING");
 endtask
 
 // ------------------------------------------------------------------ line rate
@@ -221,7 +275,7 @@ task automatic test_syn_burst(int length);
   for (int i = 600; i < 1200; i++) void'(send(spoofed_syn(i, i % 2, length), 0));
   wait_idle();
   model.finish(cycle);
-  expect_counter_at_least(8, 1204, "every SYN answered");
+  expect_at_least(model.counters[CNT_SYNACK_SENT], 1204, "every SYN answered");
 endtask
 
 task automatic test_synflood(bit backpressure);
@@ -242,8 +296,10 @@ task automatic test_synflood(bit backpressure);
   end
   wait_idle();
   model.finish(cycle);
-  if (!backpressure && model.counters[9] != 0) tb_error("SYN-ACKs dropped with a ready sink");
-  if (backpressure) expect_counter_at_least(9, 1, "transmit drops under backpressure");
+  if (!backpressure && model.counters[CNT_SYNACK_TX_DROP] != 0)
+    tb_error("SYN-ACKs dropped with a ready sink");
+  if (backpressure)
+    expect_at_least(model.counters[CNT_SYNACK_TX_DROP], 1, "transmit drops under backpressure");
 endtask
 
 // ------------------------------------------------------------------ floods and errors
@@ -255,7 +311,7 @@ task automatic test_ack_flood();
   for (int i = 800; i < 1600; i++) void'(send(random_ack(i, i % 2), i % 5));
   wait_idle();
   model.finish(cycle);
-  expect_counter_at_least(13, 1500, "flood dropped without a cookie");
+  expect_at_least(model.counters[CNT_DROP_NO_COOKIE], 1500, "flood dropped without a cookie");
 endtask
 
 task automatic test_checksums();
@@ -279,7 +335,7 @@ task automatic test_checksums();
   handshake(1, 2, 750);
   wait_idle();
   model.finish(cycle);
-  expect_counter_at_least(14, 25, "SYN-ACKs of bad SYNs discarded");
+  expect_at_least(model.counters[CNT_DROP_BAD_SYN], 25, "SYN-ACKs of bad SYNs discarded");
 endtask
 
 // every exception frame in every mode
@@ -332,8 +388,8 @@ task automatic test_exceptions();
     wait_idle(100);
   end
   model.finish(cycle);
-  expect_counter_at_least(10, 12, "exception SYNs dropped");
-  expect_counter_at_least(2, 12, "exceptions forwarded as EXCEPTION");
+  expect_at_least(model.counters[CNT_DROP_EXC_SYN], 12, "exception SYNs dropped");
+  expect_at_least(model.forwarded[CLASS_EXCEPTION], 12, "exceptions forwarded as EXCEPTION");
 endtask
 
 // malformed TCP in proxy and monitor mode
@@ -368,8 +424,8 @@ task automatic test_malformed();
     wait_idle(100);
   end
   model.finish(cycle);
-  expect_counter_at_least(11, 10, "malformed frames dropped");
-  expect_counter_at_least(28, 20, "monitor would drop");
+  expect_at_least(model.counters[CNT_DROP_MALFORMED], 10, "malformed frames dropped");
+  expect_at_least(model.would_drop, 20, "monitor would drop");
 endtask
 
 // ------------------------------------------------------------------ lengths and latency
@@ -396,7 +452,7 @@ task automatic test_oversize();
   end
   wait_idle();
   model.finish(cycle);
-  expect_counter_at_least(25, 15, "frames cut at MAX_FRAME_LEN");
+  expect_at_least(model.frames_cut, 15, "frames cut at MAX_FRAME_LEN");
 endtask
 
 task automatic test_latency();
@@ -433,7 +489,7 @@ task automatic test_seq_wrap();
   end
   wait_idle();
   model.finish(cycle);
-  expect_counter_at_least(5, 6, "wrapped handshakes tagged");
+  expect_at_least(model.forwarded[CLASS_TAGGED], 6, "wrapped handshakes tagged");
 endtask
 
 task automatic test_straddle();
@@ -452,7 +508,7 @@ task automatic test_straddle();
   end
   wait_idle();
   model.finish(cycle);
-  expect_counter_at_least(8, 16, "SYNs with straddling options answered");
+  expect_at_least(model.counters[CNT_SYNACK_SENT], 16, "SYNs with straddling options answered");
 endtask
 
 // ------------------------------------------------------------------ reset
@@ -649,7 +705,7 @@ task automatic test_epoch();
       tb_error("an ACK two epochs late was accepted");
   end
   clients_auto_ack = 1;
-  expect_counter_at_least(5, 2, "ACKs across the rollover tagged");
+  expect_at_least(model.forwarded[CLASS_TAGGED], 2, "ACKs across the rollover tagged");
 endtask
 
 // ------------------------------------------------------------------ policy
@@ -657,7 +713,6 @@ endtask
 task automatic test_policy_change();
   setup();
   policy_entry(2, 0, {96'h0, 32'h0A00_0000}, 8, 80, MODE_PROXY);
-  reg_write("POLICY_COMMIT", 0, 32'h1);
   for (int phase = 0; phase < 4; phase++) begin
     for (int i = 0; i < 200; i++) begin
       wt_packet p = (i % 2 == 0) ? spoofed_syn(
@@ -673,7 +728,6 @@ task automatic test_policy_change();
     policy_entry(2, 0, {96'h0, 32'h0A00_0000}, 8, 80, 2'(phase % 2 == 0 ? MODE_OFF : MODE_MONITOR));
     policy_entry(0, 0, {96'h0, 32'h0A00_0000}, 24, -1,
                  2'(phase % 2 == 0 ? MODE_MONITOR : MODE_PROXY));
-    reg_write("POLICY_COMMIT", 0, 32'h1);
     wait_idle(50);
   end
 endtask
@@ -684,9 +738,8 @@ task automatic calibrate_rate(int window);
   wt_client probe_client = new(0, 0, 1800, 16'd9);
   longint   last_drop = -1;
   longint   first_pass = -1;
-  policy_entry(3, 0, {96'h0, 32'h0A00_0000}, 24, 9, MODE_THRESHOLD, 32'd0, 32'd0);
+  policy_entry(3, 0, {96'h0, 32'h0A00_0000}, 24, 9, MODE_THRESHOLD, 24'd0, 24'd0);
   reg_write("RATE_WINDOW", 0, 32'(window));
-  reg_write("POLICY_COMMIT", 0, 32'h1);
   foreach (model.meters[m]) model.meters[m].phase_unknown = 1;
   wait_idle(20);
   void'(send(probe_client.syn()));
@@ -719,9 +772,9 @@ task automatic test_threshold(bit grace);
   wt_client inflight[$];
   setup();
   calibrate_rate(3000);
-  if (grace) reg_write("GRACE_CYCLES", 0, 32'd1500);
-  policy_entry(4, 0, {96'h0, 32'h0A00_0000}, 16, 443, MODE_THRESHOLD, 32'd40, 32'd10);
-  reg_write("POLICY_COMMIT", 0, 32'h1);
+  // two windows of grace last between one and two windows
+  if (grace) reg_write("GRACE_WINDOWS", 0, 32'd2);
+  policy_entry(4, 0, {96'h0, 32'h0A00_0000}, 16, 443, MODE_THRESHOLD, 24'd40, 24'd10);
 
   // clients established while idle, not inserted
   agent_enabled = 0;
@@ -775,7 +828,7 @@ task automatic test_threshold(bit grace);
       tb_error("the threshold entry did not disengage");
     end
   end
-  if (grace) expect_counter_at_least(6, 1, "frames forwarded in the grace period");
+  if (grace) expect_at_least(model.forwarded[CLASS_GRACE], 1, "frames forwarded in the grace period");
 endtask
 
 task automatic test_monitor();
@@ -785,8 +838,8 @@ task automatic test_monitor();
   for (int i = 0; i < 4; i++) exception_frames(i);
   wait_idle();
   model.finish(cycle);
-  expect_counter_at_least(27, 500, "monitor would answer");
-  if (model.counters[8] != 0) tb_error("SYN-ACK sent in monitor mode");
+  expect_at_least(model.would_answer, 500, "monitor would answer");
+  if (model.counters[CNT_SYNACK_SENT] != 0) tb_error("SYN-ACK sent in monitor mode");
 endtask
 
 task automatic test_flow_key();
@@ -831,7 +884,7 @@ task automatic test_reconnect();
   end
   wait_idle();
   model.finish(cycle);
-  expect_counter_at_least(3, 8, "reconnect ACKs hit the filter");
+  expect_at_least(model.forwarded[CLASS_HIT], 8, "reconnect ACKs hit the filter");
 endtask
 
 // a later segment of a flow lands at every offset around its insert
@@ -859,7 +912,7 @@ task automatic test_insert_race();
   clients_auto_ack = 1;
   wait_idle();
   model.finish(cycle);
-  if (model.counters[13] != 0) tb_error("a segment racing its insert was dropped");
+  if (model.counters[CNT_DROP_NO_COOKIE] != 0) tb_error("a segment racing its insert was dropped");
 endtask
 
 // segments of inserted flows keep hitting while relocation chains move them
@@ -895,7 +948,7 @@ task automatic test_relocation();
     wait_idle(50);
   end
   model.finish(cycle);
-  expect_counter_at_least(3, 300, "inserted flows hit during relocation");
+  expect_at_least(model.forwarded[CLASS_HIT], 300, "inserted flows hit during relocation");
 endtask
 
 // frames built by Scapy, in every mode
@@ -945,6 +998,544 @@ task automatic test_cases();
   end
 endtask
 
+// ------------------------------------------------------------------ policy commits
+
+// a commit of one entry while frames of its service stream in
+task automatic test_policy_commit();
+  setup();
+  for (int round = 0; round < 6; round++) begin
+    bit [1:0] mode = (round % 3 == 0) ? MODE_PROXY : (round % 3 == 1) ? MODE_MONITOR : MODE_OFF;
+    int first = model.frames.size();
+    int matched_old = 0;
+    int matched_new = 0;
+    int matched_either = 0;
+    longint accepted;
+    longint responded;
+    policy_stage(0, {96'h0, 32'h0A00_0000}, 24, 8443, mode);
+    for (int i = 0; i < 160; i++) begin
+      int id = 6000 + 200 * round + i;
+      wt_packet p = (i % 3 == 0) ? spoofed_syn(id, 0, 64) : random_ack(id, 0);
+      p.dst_port = 16'd8443;
+      void'(send(p, 1));
+    end
+    wait_cycles(120);
+    policy_commit(5);
+    accepted = model.policy_from[model.policy_from.size()-1];
+    responded = model.policy_until[model.policy_until.size()-1];
+    wait_idle(50);
+    model.finish(cycle);
+
+    // the model gave each frame the old entry, the new one, or either inside the commit
+    for (int i = first; i < model.frames.size(); i++) begin
+      longint match = model.frames[i].start_cycle + AT_POLICY;
+      if (match < accepted) matched_old++;
+      else if (match > responded) matched_new++;
+      else matched_either++;
+    end
+    $display("policy commit round %0d: %0d frames matched before the commit, %0d after, %0d inside it",
+             round, matched_old, matched_new, matched_either);
+    if (matched_old < 20 || matched_new < 20) tb_error("the commit did not land inside the stream");
+  end
+endtask
+
+// the next window start after a cycle, on the first located phase
+function automatic longint next_window_start(longint after);
+  wt_meter meter = model.meters[0];
+  if (after < meter.phase) return meter.phase;
+  return meter.phase + ((after - meter.phase) / meter.window + 1) * meter.window;
+endfunction
+
+function automatic wt_packet threshold_syn(int id, bit [7:0] host);
+  wt_packet p = spoofed_syn(id, 0, 64);
+  p.dst_addr = ip4(8'd10, 8'd0, 8'd9, host);
+  return p;
+endfunction
+
+function automatic wt_packet threshold_ack(int id, bit [7:0] host);
+  wt_client c = new(0, 0, id);
+  wt_packet p;
+  c.dst_addr = ip4(8'd10, 8'd0, 8'd9, host);
+  p = c.packet(8'h10, measure_random32(), measure_random32(), 0);
+  return p;
+endfunction
+
+// a commit to the index of an engaged meter keeps its count, state and grace period
+task automatic test_commit_engaged();
+  wt_frame_rec syns[$];
+  wt_frame_rec acks[$];
+  wt_frame_rec idle_syn;
+  setup();
+  calibrate_rate(3000);
+  reg_write("GRACE_WINDOWS", 0, 32'd3);
+  policy_entry(4, 0, {96'h0, 32'h0A00_0900}, 24, 443, MODE_THRESHOLD, 24'd5, 24'd2);
+  wait_until(next_window_start(cycle) + 100);
+
+  // the sixth SYN of the window engages the entry
+  for (int i = 0; i < 8; i++) void'(send(threshold_syn(6100 + i, 8'd1), 2));
+  wait_cycles(150);
+
+  // same service, other address bits below the prefix, thresholds that never engage
+  policy_entry(4, 0, {96'h0, 32'h0A00_09FF}, 24, 443, MODE_THRESHOLD, RATE_MAX, 24'd0);
+  for (int i = 0; i < 6; i++) begin
+    syns.push_back(send(threshold_syn(6120 + i, 8'd2), 3));
+    acks.push_back(send(threshold_ack(6140 + i, 8'd3), 3));
+  end
+  wait_idle(50);
+  model.finish(cycle);
+  foreach (syns[i]) begin
+    if (syns[i].final_outcome == null || syns[i].final_outcome.kind != KIND_ANSWER)
+      tb_error($sformatf("SYN %0d after the commit was not answered", syns[i].serial));
+  end
+  foreach (acks[i]) begin
+    if (acks[i].final_outcome == null || acks[i].final_outcome.class_id != CLASS_GRACE ||
+        acks[i].seen != SEEN_HOST)
+      tb_error($sformatf("ACK %0d after the commit was not forwarded as GRACE", acks[i].serial));
+  end
+
+  // a window without SYNs disengages it, and the new RATE_HIGH keeps it idle
+  wait_until(next_window_start(cycle) + 2 * 3000 + 500);
+  idle_syn = send(threshold_syn(6160, 8'd4), 0);
+  wait_idle(50);
+  model.finish(cycle);
+  if (idle_syn.final_outcome == null || idle_syn.seen != SEEN_HOST ||
+      idle_syn.final_outcome.class_id != CLASS_PASS)
+    tb_error("the entry engaged again under a RATE_HIGH that never engages");
+endtask
+
+// grace of 0, 1 and 3 windows across window ends
+task automatic test_grace_windows();
+  int grace[3] = '{0, 1, 3};
+  int window = 3000;
+  setup();
+  calibrate_rate(window);
+  foreach (grace[g]) begin
+    wt_frame_rec engage;
+    wt_frame_rec acks[$];
+    int in_grace = 0;
+    int dropped = 0;
+    reg_write("GRACE_WINDOWS", 0, 32'(grace[g]));
+    policy_entry(4, 0, {96'h0, 32'h0A00_0900}, 24, 443, MODE_THRESHOLD, 24'd0, 24'd0);
+    wait_until(next_window_start(cycle) + 1000);
+    engage = send(threshold_syn(6200 + 100 * g, 8'd1), 0);
+
+    // non-SYN misses over five windows, one SYN a window keeps the entry engaged
+    for (int w = 0; w < 5; w++) begin
+      for (int i = 0; i < 20; i++) acks.push_back(send(threshold_ack(6300 + 100 * g + 20 * w + i, 8'd2), 140));
+      void'(send(threshold_syn(6210 + 100 * g + w, 8'd1), 0));
+    end
+    wait_idle(50);
+    model.finish(cycle);
+
+    // grace ends between GRACE_WINDOWS - 1 and GRACE_WINDOWS windows after engaging
+    foreach (acks[i]) begin
+      longint since = acks[i].start_cycle - engage.start_cycle;
+      bit grace_seen = acks[i].seen == SEEN_HOST && acks[i].final_outcome != null &&
+          acks[i].final_outcome.class_id == CLASS_GRACE;
+      if (grace_seen) in_grace++;
+      else dropped++;
+      if (grace[g] > 0 && since + T_POLICY + 4 < (grace[g] - 1) * window && !grace_seen)
+        tb_error($sformatf("GRACE_WINDOWS %0d: frame %0d, %0d cycles after engaging, outside grace",
+                           grace[g], acks[i].serial, since));
+      if (since > grace[g] * window + T_POLICY + 4 && grace_seen)
+        tb_error($sformatf("GRACE_WINDOWS %0d: frame %0d, %0d cycles after engaging, in grace",
+                           grace[g], acks[i].serial, since));
+    end
+    $display("GRACE_WINDOWS %0d: %0d misses forwarded as GRACE, %0d dropped", grace[g], in_grace,
+             dropped);
+    if (grace[g] > 1 && in_grace == 0) tb_error("no frame in the grace period");
+
+    // the entry disengages before the next round
+    wait_cycles(3 * window);
+  end
+endtask
+
+// ------------------------------------------------------------------ first cycle after reset
+
+// what the block samples in the first cycle after each reset
+bit first_cycle_reset_before = 1'b1;
+longint first_cycle_at = -1;
+bit [5:0] first_cycle_valid;
+
+always @(posedge clk) begin
+  if (rst_n && first_cycle_reset_before) begin
+    first_cycle_at = cycle;
+    first_cycle_valid = {
+      mac_rx_tvalid, host_tx_tvalid, cmd_tvalid, s_axil_arvalid, s_axil_awvalid, s_axil_wvalid
+    };
+  end
+  first_cycle_reset_before = !rst_n;
+end
+
+// Reset from idle with accesses on every input in the first cycle after it. The
+// register agent can present a read then but not a write, so the write is driven
+// here and handed to the agent for its response.
+task automatic first_cycle_round(int round);
+  wt_client c = new(0, 0, 7000 + round);
+  wt_packet p;
+  wt_frame_rec early;
+  wt_frame_rec follower;
+  axil_request_t id_read;
+  axil_request_t key_write;
+  longint first;
+  int host_seen = host_tx_seen;
+  bit rx_first = round != 2;
+  bit host_first = round != 1;
+
+  rst_n <= 1'b0;
+  wait_cycles(1);
+  clear_traffic();
+  while (rx_current != null) @(posedge clk);
+  host_tx_current = null;
+  wait_cycles(6);
+  @(negedge clk);
+  first = cycle + 1;
+  rx_not_accepted = 0;
+
+  // MAC RX: a frame in the first cycle, then one right behind its TLAST
+  if (round == 1) begin
+    p = c.packet(8'h18, 32'h10, 32'h20, 150);
+    p.dst_port = 16'd8080;
+  end else begin
+    p = c.syn();
+  end
+  early = make_frame(p);
+  p = c.packet(8'h18, 32'h30, 32'h40, 80);
+  p.dst_port = 16'd8080;
+  follower = make_frame(p);
+  send_frame(early, 0, rx_first ? first : first + 1);
+  send_frame(follower, 0);
+
+  // Host TX: the first frame after reset is discarded, idle at release or not
+  host_tx_discard_next = 1;
+  host_tx_hold_until = host_first ? first : first + 30;
+  host_tx_send(200);
+  host_tx_send(130);
+
+  // a command and a register read in the first cycle
+  cmd_hold_until = first;
+  command(OP_INSERT, 12'(round + 1), 16'(round * 101));
+  axil_hold_until = first;
+  id_read.write = 0;
+  id_read.address = wt_dpi_reg("ID", 0);
+  id_read.id = axil_id;
+  axil_id++;
+  axil_done[id_read.id] = 0;
+  read_queue.push_back(id_read);
+
+  @(posedge clk);
+  rst_n <= 1'b1;
+  model.reset(first);
+  rx_beat_cycles.delete();
+  host_ready_low_last = -1;
+
+  // a register write in the first cycle, whose response the agent takes
+  @(negedge clk);
+  key_write.write = 1;
+  key_write.address = wt_dpi_reg("FLOW_KEY", 0);
+  key_write.data = TEST_FLOW_KEY[31:0];
+  key_write.strobe = 4'hF;
+  key_write.id = axil_id;
+  axil_id++;
+  axil_done[key_write.id] = 0;
+  write_active = key_write;
+  write_busy = 1;
+  aw_done = 0;
+  w_done = 0;
+  aw_delay = -1;
+  w_delay = -1;
+  s_axil_awvalid = 1'b1;
+  s_axil_awaddr = AXIL_ADDR_W'(key_write.address);
+  s_axil_wvalid = 1'b1;
+  s_axil_wdata = key_write.data;
+  s_axil_wstrb = key_write.strobe;
+
+  while ((!axil_done[id_read.id] || !axil_done[key_write.id]) && cycle < first + 200)
+    @(posedge clk);
+  if (first_cycle_at != first) tb_error($sformatf("reset ended at %0d, expected %0d", first_cycle_at, first));
+  if (first_cycle_valid != {rx_first, host_first, 4'b1111})
+    tb_error($sformatf("round %0d: inputs valid in the first cycle %b", round, first_cycle_valid));
+  if (!axil_done[id_read.id] || axil_response[id_read.id] != 0 ||
+      axil_read_data[id_read.id] != 32'(wt_dpi_const("ID_RESET")))
+    tb_error("ID read in the first cycle after reset");
+  if (!axil_done[key_write.id] || axil_response[key_write.id] != 0)
+    tb_error("FLOW_KEY0 write in the first cycle after reset");
+
+  // the rest of the key, so that digests show the first write took effect
+  for (int w = 1; w < 4; w++) reg_write("FLOW_KEY", w, TEST_FLOW_KEY[32*w+:32]);
+  reg_write("FLOW_KEY_COMMIT", 0, 32'h1);
+  services(MODE_PROXY);
+  wait_idle(100);
+  if (rx_not_accepted != (rx_first ? 1 : 0))
+    tb_error($sformatf("round %0d: %0d frame starts not accepted", round, rx_not_accepted));
+  if (host_tx_seen - host_seen != 1 || host_tx_expected.size() != 0)
+    tb_error($sformatf("round %0d: %0d host frames sent, expected 1", round, host_tx_seen - host_seen));
+  handshake(round % 2, round % 3, 7100 + round);
+  wait_idle();
+  check_counters();
+endtask
+
+// reset while a transfer is open on every port, then normal traffic
+task automatic reset_everywhere();
+  longint start = cycle;
+  bit found = 0;
+  host_ready_percent = 80;
+  tx_ready_percent = 80;
+  cpl_ready_percent = 60;
+  for (int i = 0; i < 60; i++) begin
+    wt_client c = new(i % 2, i % 3, 7200 + i);
+    wt_packet p = c.packet(8'h18, 32'(i), 32'(i), 900 + (i * 211) % 600);
+    p.dst_port = 16'd8080;
+    void'(send(p, i % 3));
+  end
+  for (int i = 0; i < 16; i++) host_tx_send(700 + 97 * i);
+  for (int i = 0; i < 40; i++) command(OP_INSERT, 12'(i + 1), 16'(i * 13));
+  for (int i = 0; i < 20; i++) begin
+    axil_request_t r;
+    r.write = i % 2 == 0;
+    r.address = wt_dpi_reg(r.write ? "WINDOW" : "TIMESTAMP", 0);
+    r.data = 32'h2000 + i;
+    r.strobe = 4'hF;
+    r.id = axil_id;
+    axil_id++;
+    if (r.write) write_queue.push_back(r);
+    else read_queue.push_back(r);
+  end
+  while (!found && cycle - start < 20000) begin
+    @(posedge clk);
+    found = rx_current != null && rx_beat > 1 && host_tx_current != null && host_tx_beat > 0 &&
+        cmd_tvalid && host_rx_tvalid && !host_rx_tlast && mac_tx_tvalid && !mac_tx_tlast;
+  end
+  if (!found) tb_error("no cycle with a transfer open on every port");
+  rst_n <= 1'b0;
+  wait_cycles(1);
+  clear_traffic();
+  wait_cycles(8);
+  host_tx_discard_next = host_tx_current == null;
+  host_ready_percent = 100;
+  tx_ready_percent = 100;
+  cpl_ready_percent = 100;
+  rst_n <= 1'b1;
+  model.reset(cycle + 1);
+  rx_beat_cycles.delete();
+  host_ready_low_last = cycle;
+
+  // normal work afterwards
+  write_key("FLOW_KEY", TEST_FLOW_KEY);
+  reg_write("FLOW_KEY_COMMIT", 0, 32'h1);
+  command(OP_NOP, 0, 0);
+  services(MODE_PROXY);
+  for (int i = 0; i < 3; i++) handshake(i % 2, i, 7300 + i);
+  for (int i = 0; i < 3; i++) host_tx_send(100 + 200 * i);
+  wait_idle();
+  if (host_tx_expected.size() != 0) tb_error("host frames lost after the reset");
+  check_counters();
+endtask
+
+task automatic test_first_cycle();
+  setup();
+  for (int round = 0; round < 3; round++) first_cycle_round(round);
+  reset_everywhere();
+endtask
+
+// ------------------------------------------------------------------ transmit arbiter
+
+bit arbiter_recording = 0;
+bit arbiter_started = 0;
+bit arbiter_in_frame = 0;
+string arbiter_sources = "";
+int arbiter_frames_due = 0;
+int arbiter_idle = 0;
+
+// MAC TX ready is held high, so a cycle without a beat while frames are due is idle
+always @(posedge clk) begin
+  if (arbiter_recording && rst_n) begin
+    if (mac_tx_tvalid && mac_tx_tready) begin
+      if (!arbiter_in_frame) begin
+        bit [47:0] source;
+        for (int i = 0; i < 6; i++) source[47-8*i-:8] = mac_tx_tdata[8*(6+i)+:8];
+        arbiter_sources = {arbiter_sources, (source == NIC_MAC) ? "S" : "H"};
+        arbiter_frames_due--;
+        arbiter_started = 1;
+      end
+      arbiter_in_frame = !mac_tx_tlast;
+    end else if (arbiter_started && (arbiter_frames_due > 0 || arbiter_in_frame)) begin
+      arbiter_idle++;
+    end
+  end
+end
+
+// both sources backlogged behind a stopped MAC TX, then released
+task automatic arbiter_round(int weight, int synacks, int host_count);
+  int effective = (weight == 0) ? 1 : weight;
+  int since = -1;
+  int leading = 0;
+  int remaining_synacks = synacks;
+  int remaining_host = host_count;
+  reg_write("ARB_WEIGHT", 0, 32'(weight));
+  tx_ready_percent = 0;
+  wait_cycles(2);
+  for (int i = 0; i < host_count; i++) host_tx_send(64 + (i * 157) % 400);
+  for (int i = 0; i < synacks; i++) void'(send(spoofed_syn(8000 + 100 * weight + i, i % 2, 64), 0));
+  wait_cycles(400);
+  arbiter_sources = "";
+  arbiter_idle = 0;
+  arbiter_started = 0;
+  arbiter_in_frame = 0;
+  arbiter_frames_due = synacks + host_count;
+  arbiter_recording = 1;
+  tx_ready_percent = 100;
+  wait_idle();
+  arbiter_recording = 0;
+  model.finish(cycle);
+  $display("ARB_WEIGHT %0d: MAC TX order %s, %0d idle cycles", weight, arbiter_sources,
+           arbiter_idle);
+
+  // with both ready, the queue goes while fewer than the weight went since the last host frame
+  if (arbiter_sources.len() != synacks + host_count) begin
+    tb_error($sformatf("ARB_WEIGHT %0d: %0d frames on MAC TX, expected %0d", weight,
+                       arbiter_sources.len(), synacks + host_count));
+  end
+  foreach (arbiter_sources[i]) begin
+    bit synack = arbiter_sources[i] == "S";
+    if (remaining_synacks > 0 && remaining_host > 0) begin
+      if (since >= 0 && synack != (since < effective)) begin
+        tb_error($sformatf("ARB_WEIGHT %0d: frame %0d is %s after %0d SYN-ACKs since a host frame",
+                           weight, i, synack ? "a SYN-ACK" : "a host frame", since));
+      end
+      if (since < 0 && synack && ++leading > effective) begin
+        tb_error($sformatf("ARB_WEIGHT %0d: %0d SYN-ACKs before the first host frame", weight,
+                           leading));
+      end
+    end
+    if (synack) begin
+      remaining_synacks--;
+      if (since >= 0) since++;
+    end else begin
+      remaining_host--;
+      since = 0;
+    end
+  end
+  if (arbiter_idle != 0) tb_error($sformatf("ARB_WEIGHT %0d: %0d idle cycles between frames", weight,
+                                            arbiter_idle));
+endtask
+
+task automatic test_arbiter();
+  setup();
+  // the first host frame after reset is discarded
+  host_tx_send(100);
+  wait_idle(50);
+  arbiter_round(1, 20, 12);
+  arbiter_round(4, 28, 8);
+  arbiter_round(0, 20, 12);
+endtask
+
+// ------------------------------------------------------------------ timestamps
+
+// TSval of every SYN-ACK and the TIMESTAMP register under three prescaler settings
+task automatic test_tsval();
+  int prescales[3] = '{999, 37, 0};
+  int checked = 0;
+  setup();
+  foreach (prescales[n]) begin
+    reg_write("EPOCH_PRESCALE", 0, 32'(prescales[n]));
+    for (int i = 0; i < 30; i++) begin
+      wt_client c = new(i % 2, i % 3, 9000 + 100 * n + i);
+      c.tsval = 32'h0200_0000 + 32'(i);
+      c.syn_options = {opt_mss(16'd1400), opt_nops(2), opt_ts(c.tsval, 0)};
+      void'(client_syn(c, int'(next_random(200))));
+    end
+    for (int i = 0; i < 12; i++) begin
+      bit [31:0] value;
+      longint read_start = cycle;
+      longint low;
+      longint high;
+      longint ignored;
+      reg_read("TIMESTAMP", 0, value);
+      model.stamp_bounds(read_start, low, ignored);
+      model.stamp_bounds(cycle, ignored, high);
+      if (longint'(value) < low || longint'(value) > high) begin
+        tb_error($sformatf("TIMESTAMP reads %0d between cycles %0d and %0d, expected %0d to %0d",
+                           value, read_start, cycle, low, high));
+      end
+      checked++;
+      wait_cycles(int'(next_random(400)));
+    end
+    wait_idle();
+  end
+  model.finish(cycle);
+  $display("TSval: %0d SYN-ACKs checked, %0d of them against a single counter value; %0d TIMESTAMP reads",
+           model.tsval_checked, model.tsval_exact, checked);
+  expect_at_least(model.tsval_checked, 90, "SYN-ACKs with a TSval checked");
+endtask
+
+// ------------------------------------------------------------------ IPv6 extension headers
+
+// Scapy-built chains behind zero, one and two VLAN tags, with SYN and ACK, in every mode
+task automatic test_ip6_ext();
+  int file;
+  string line;
+  wt_frame_rec cases[$];
+  string path = "dv/tests/cases/ip6_ext.txt";
+  int expected_exceptions = 0;
+  int expected_syns = 0;
+  void'($value$plusargs("ip6_cases=%s", path));
+  file = $fopen(path, "r");
+  if (file == 0) begin
+    tb_error($sformatf("%s not found", path));
+    finish_test();
+  end
+  while ($fgets(line, file)) begin
+    string name;
+    int mac_error;
+    string category;
+    string hex;
+    string parsed_as;
+    wt_frame_rec f;
+    wt_parsed p;
+    if (line.len() < 4 || line[0] == "#") continue;
+    if ($sscanf(line, "%s %d %s %s", name, mac_error, category, hex) != 4) begin
+      tb_error($sformatf("unparsed line in %s: %s", path, line));
+      continue;
+    end
+    f = new();
+    for (int i = 0; i + 1 < hex.len(); i += 2) f.data.push_back(8'(hex.substr(i, i + 1).atohex()));
+    f.mac_error = mac_error != 0;
+    p = parse_frame(f.data);
+    parsed_as = p.is_tcp ? "tcp" : !p.exception ? "nottcp" : p.possible_syn ? "excsyn" : "exc";
+    if (parsed_as != category) tb_error($sformatf("%s: the model parses it as %s, expected %s", name,
+                                                parsed_as, category));
+    if (category == "exc") expected_exceptions++;
+    if (category == "excsyn") expected_syns++;
+    cases.push_back(f);
+  end
+  $fclose(file);
+  if (cases.size() < 80) tb_error($sformatf("only %0d cases read from %s", cases.size(), path));
+  setup();
+
+  // proxy, monitor, off, and threshold that never engages
+  for (int mode = 0; mode < 4; mode++) begin
+    services(2'(mode), 2'(mode));
+    wait_idle(20);
+    foreach (cases[i]) begin
+      wt_frame_rec f = new();
+      f.data = cases[i].data;
+      f.mac_error = cases[i].mac_error;
+      f.serial = serial_counter++;
+      put16(f.data, 6, CLIENT_MAC_PREFIX);
+      put32(f.data, 8, f.serial);
+      send_frame(f, i % 2);
+    end
+    wait_idle(100);
+  end
+  model.finish(cycle);
+  if (model.counters[CNT_DROP_EXC_SYN] != expected_syns)
+    tb_error($sformatf("%0d exception SYNs dropped, expected %0d", model.counters[CNT_DROP_EXC_SYN],
+                       expected_syns));
+  if (model.forwarded[CLASS_EXCEPTION] != expected_exceptions)
+    tb_error($sformatf("%0d frames forwarded as EXCEPTION, expected %0d",
+                       model.forwarded[CLASS_EXCEPTION], expected_exceptions));
+endtask
+
 // ------------------------------------------------------------------ selection
 
 task automatic run_test(string name);
@@ -981,6 +1572,13 @@ task automatic run_test(string name);
     "registers": test_register_map();
     "counters": test_counter_table();
     "soak": test_soak();
+    "policy_commit": test_policy_commit();
+    "commit_engaged": test_commit_engaged();
+    "grace_windows": test_grace_windows();
+    "first_cycle": test_first_cycle();
+    "arbiter": test_arbiter();
+    "tsval": test_tsval();
+    "ip6_ext": test_ip6_ext();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
