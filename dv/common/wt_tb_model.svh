@@ -191,6 +191,23 @@ class wt_meter;
     end
   endfunction
 
+  // a commit that changes what an entry matches or its mode starts its meter afresh
+  function void clear(int index);
+    count[index] = 0;
+    engaged[index] = 0;
+    grace_end_early[index] = -1;
+    grace_end_late[index] = -1;
+  endfunction
+
+  // a RATE_WINDOW write ends the window in the cycle after it and starts the new length
+  function void restart(longint at, longint new_window, input wt_policy_table_t table_entries);
+    advance(at - 1, table_entries);
+    next_boundary = at;
+    advance(at, table_entries);
+    window = new_window;
+    next_boundary = at + window;
+  endfunction
+
   // first cycle after the grace period of an entry engaging at a cycle of [early, late]
   function longint grace_end(longint engaged_at, int grace_windows);
     longint first = next_boundary;
@@ -204,7 +221,8 @@ class wt_meter;
   function void count_syn(int index, longint early, longint late, int grace_windows,
                           input wt_policy_table_t table_entries);
     if (count[index] < longint'(RATE_MAX)) count[index]++;
-    if (!engaged[index] && count[index] > longint'(table_entries[index].high)) begin
+    if (!engaged[index] && table_entries[index].mode == MODE_THRESHOLD &&
+        count[index] > longint'(table_entries[index].high)) begin
       engaged[index] = 1;
       grace_end_early[index] = grace_end(early, grace_windows);
       grace_end_late[index] = grace_end(late, grace_windows);
@@ -251,8 +269,12 @@ class wt_model;
   longint flow_key_from[$];
   longint flow_key_until[$];
 
-  // rate meters, one per assumed window phase
+  // rate meters, one per assumed window phase, and the commits and window
+  // restarts they have yet to see (index -1 for a restart)
   wt_meter meters[$];
+  longint meter_event_cycle[$];
+  int meter_event_index[$];
+  longint meter_event_window[$];
 
   // filter and pending table
   wt_cmd_rec commands[$];
@@ -343,6 +365,9 @@ class wt_model;
       wt_meter meter = new(now + rate_window, rate_window);
       meters.push_back(meter);
     end
+    meter_event_cycle.delete();
+    meter_event_index.delete();
+    meter_event_window.delete();
     commands.delete();
     key_commands.delete();
     flush_commands.delete();
@@ -416,8 +441,13 @@ class wt_model;
       if (max_frame_len > 16384) max_frame_len = 16384;
     end
     if (address == wt_dpi_reg("PENDING_AGE", 0)) pending_age = longint'(data);
-    if (address == wt_dpi_reg("GRACE_WINDOWS", 0)) grace_windows = int'(data[7:0]);
-    if (address == wt_dpi_reg("RATE_WINDOW", 0)) rate_window = (data == 0) ? 1 : longint'(data);
+    if (address == wt_dpi_reg("GRACE_WINDOWS", 0)) grace_windows = int'(data[15:0]);
+    if (address == wt_dpi_reg("RATE_WINDOW", 0)) begin
+      rate_window = (data == 0) ? 1 : longint'(data);
+      meter_event_cycle.push_back(responded + 1);
+      meter_event_index.push_back(-1);
+      meter_event_window.push_back(rate_window);
+    end
     if (address == wt_dpi_reg("EPOCH_PRESCALE", 0)) restart_stamp(data, accepted, responded);
     if (address == wt_dpi_reg("POLICY_ADDR0", 0)) staged.addr[127:96] = data;
     if (address == wt_dpi_reg("POLICY_ADDR1", 0)) staged.addr[95:64] = data;
@@ -433,7 +463,7 @@ class wt_model;
     if (address == wt_dpi_reg("POLICY_MODE", 0)) staged.mode = data[1:0];
     if (address == wt_dpi_reg("POLICY_RATE_HIGH", 0)) staged.high = data[23:0];
     if (address == wt_dpi_reg("POLICY_RATE_LOW", 0)) staged.low = data[23:0];
-    if (address == wt_dpi_reg("POLICY_COMMIT", 0)) commit_policy(int'(data[4:0]), accepted, responded);
+    if (address == wt_dpi_reg("POLICY_COMMIT", 0)) commit_policy(int'(data[7:0]), accepted, responded);
   endfunction
 
   // what a register holds, for writes with byte strobes; keys hold what they do not show
@@ -452,6 +482,7 @@ class wt_model;
     if (address == wt_dpi_reg("WINDOW", 0)) return {12'h0, adv_wscale, window};
     if (address == wt_dpi_reg("ADV_MSS", 0)) return {16'h0, adv_mss};
     if (address == wt_dpi_reg("GRACE_WINDOWS", 0)) return 32'(grace_windows);
+    if (address == wt_dpi_reg("RATE_WINDOW", 0)) return 32'(rate_window);
     if (address == wt_dpi_reg("PENDING_AGE", 0)) return 32'(pending_age);
     if (address == wt_dpi_reg("EPOCH_PRESCALE", 0)) return 32'(stamp_period[stamp_period.size()-1] - 1);
     for (int w = 0; w < 4; w++) begin
@@ -469,6 +500,18 @@ class wt_model;
     wt_policy_table_t table_entries;
     if (index > POLICY_ENTRIES) return;
     table_entries = policy_values[policy_values.size()-1];
+
+    // a change of anything but thresholds and the valid bit clears the meter
+    if (table_entries[index].mode != staged.mode ||
+        (index != POLICY_DEFAULT && (table_entries[index].addr != staged.addr ||
+                                     table_entries[index].prefix != staged.prefix ||
+                                     table_entries[index].ip6 != staged.ip6 ||
+                                     table_entries[index].port != staged.port ||
+                                     table_entries[index].any_port != staged.any_port))) begin
+      meter_event_cycle.push_back(accepted);
+      meter_event_index.push_back(index);
+      meter_event_window.push_back(0);
+    end
     if (index == POLICY_DEFAULT) begin
       table_entries[index].mode = staged.mode;
       table_entries[index].high = staged.high;
@@ -651,27 +694,44 @@ class wt_model;
 
   // ---------------------------------------------------------------- policy
 
-  static function int match_policy(input wt_policy_table_t table_entries, wt_parsed p);
+  // With unknown ports the lowest engaged address match wins, so that a possible
+  // SYN cannot reach an idle entry of another port ahead of an engaged one.
+  static function int match_policy(input wt_policy_table_t table_entries, wt_parsed p,
+                                   wt_meter rates);
+    int lowest_match = -1;
     if (!p.is_tcp && !p.exception) return 31;
-    for (int n = 0; n < POLICY_ENTRIES; n++) begin
-      wt_policy_entry_t e = table_entries[n];
-      int prefix;
-      bit [127:0] mask;
-      if (!e.valid || e.ip6 != p.ip6) continue;
-      if (p.ip6) begin
-        prefix = (e.prefix > 128) ? 128 : int'(e.prefix);
-        mask   = (prefix == 0) ? '0 : ~((128'h1 << (128 - prefix)) - 1);
-        if ((p.dst_addr & mask) != (e.addr & mask)) continue;
-      end else begin
-        prefix = (e.prefix > 32) ? 32 : int'(e.prefix);
-        mask   = (prefix == 0) ? '0 : {96'h0, ~((32'h1 << (32 - prefix)) - 1)};
-        if (prefix == 32) mask = {96'h0, 32'hFFFF_FFFF};
-        if ((p.dst_addr[31:0] & mask[31:0]) != (e.addr[31:0] & mask[31:0])) continue;
+    if (!p.ports_valid) begin
+      for (int n = 0; n < POLICY_ENTRIES; n++) begin
+        if (match_address(table_entries[n], p)) begin
+          if (lowest_match < 0) lowest_match = n;
+          if (table_entries[n].mode == MODE_PROXY ||
+              (table_entries[n].mode == MODE_THRESHOLD && rates.engaged[n]))
+            return n;
+        end
       end
-      if (!e.any_port && p.ports_valid && p.dst_port != e.port) continue;
-      return n;
+      return (lowest_match >= 0) ? lowest_match : POLICY_DEFAULT;
+    end
+    for (int n = 0; n < POLICY_ENTRIES; n++) begin
+      if (match_address(table_entries[n], p) &&
+          (table_entries[n].any_port || p.dst_port == table_entries[n].port))
+        return n;
     end
     return POLICY_DEFAULT;
+  endfunction
+
+  static function bit match_address(input wt_policy_entry_t e, wt_parsed p);
+    int prefix;
+    bit [127:0] mask;
+    if (!e.valid || e.ip6 != p.ip6) return 0;
+    if (p.ip6) begin
+      prefix = (e.prefix > 128) ? 128 : int'(e.prefix);
+      mask   = (prefix == 0) ? '0 : ~((128'h1 << (128 - prefix)) - 1);
+      return (p.dst_addr & mask) == (e.addr & mask);
+    end
+    prefix = (e.prefix > 32) ? 32 : int'(e.prefix);
+    mask   = (prefix == 0) ? '0 : {96'h0, ~((32'h1 << (32 - prefix)) - 1)};
+    if (prefix == 32) mask = {96'h0, 32'hFFFF_FFFF};
+    return (p.dst_addr[31:0] & mask[31:0]) == (e.addr[31:0] & mask[31:0]);
   endfunction
 
   // ---------------------------------------------------------------- filter commands
@@ -1037,19 +1097,36 @@ class wt_model;
     f.digest = digest;
     lookup_scenarios(filter_key, k + WIN_LOOKUP_LO, k + WIN_LOOKUP_HI, effects, applied);
 
+    // commits and window restarts that come before this frame's match
+    while (meter_event_cycle.size() > 0 && meter_event_cycle[0] <= k + AT_POLICY) begin
+      longint at = meter_event_cycle.pop_front();
+      int index = meter_event_index.pop_front();
+      longint window = meter_event_window.pop_front();
+      wt_policy_table_t table_entries;
+      table_entries = policy_values[policy_values.size()-1];
+      foreach (meters[m]) begin
+        if (index < 0) meters[m].restart(at, window, table_entries);
+        else begin
+          meters[m].advance(at, table_entries);
+          meters[m].clear(index);
+        end
+      end
+    end
+
     foreach (tables[t]) begin
       wt_policy_table_t table_entries;
-      int index;
-      bit [1:0] mode;
       table_entries = policy_values[tables[t]];
-      index = match_policy(table_entries, p);
-      mode = (index == 31) ? 2'd0 : table_entries[index].mode;
-      f.policy_index = index;
-      // meter state before this frame's own SYN
-      engaged_values.delete();
-      grace_values.delete();
       foreach (meters[m]) begin
+        int index;
+        bit [1:0] mode;
         meters[m].advance(k, table_entries);
+        index = match_policy(table_entries, p, meters[m]);
+        mode = (index == 31) ? 2'd0 : table_entries[index].mode;
+        f.policy_index = index;
+
+        // meter state before this frame's own SYN
+        engaged_values.delete();
+        grace_values.delete();
         if (index != 31 && meters[m].phase_unknown) begin
           engaged_values.push_back(0);
           grace_values.push_back(0);
@@ -1070,34 +1147,35 @@ class wt_model;
           engaged_values.push_back(0);
           grace_values.push_back(0);
         end
-      end
-      foreach (engaged_values[e]) begin
-        foreach (states[s]) begin
-          foreach (effects[x]) begin
-            bit may_hit;
-            bit may_miss;
-            bit hit = effects[x] > 0;
-            pending_values(filter_key, k, applied[x], may_hit, may_miss);
-            for (int pend = 0; pend < 2; pend++) begin
-              wt_outcome o;
-              string signature;
-              if (pend == 1 && !may_hit) continue;
-              if (pend == 0 && !may_miss) continue;
-              o = outcome_for(
-                  f,
-                  index,
-                  mode,
-                  engaged_values[e],
-                  grace_values[e],
-                  hit,
-                  pend == 1,
-                  states[s],
-                  digest
-              );
-              signature = o.signature();
-              if (!seen.exists(signature)) begin
-                seen[signature] = 1;
-                f.alternatives.push_back(o);
+
+        foreach (engaged_values[e]) begin
+          foreach (states[s]) begin
+            foreach (effects[x]) begin
+              bit may_hit;
+              bit may_miss;
+              bit hit = effects[x] > 0;
+              pending_values(filter_key, k, applied[x], may_hit, may_miss);
+              for (int pend = 0; pend < 2; pend++) begin
+                wt_outcome o;
+                string signature;
+                if (pend == 1 && !may_hit) continue;
+                if (pend == 0 && !may_miss) continue;
+                o = outcome_for(
+                    f,
+                    index,
+                    mode,
+                    engaged_values[e],
+                    grace_values[e],
+                    hit,
+                    pend == 1,
+                    states[s],
+                    digest
+                );
+                signature = o.signature();
+                if (!seen.exists(signature)) begin
+                  seen[signature] = 1;
+                  f.alternatives.push_back(o);
+                end
               end
             end
           end
@@ -1106,11 +1184,12 @@ class wt_model;
     end
 
     // count this frame's SYN after it has seen the meter
-    if (p.plain_syn() && f.policy_index != 31) begin
+    if ((p.plain_syn() || (p.exception && p.possible_syn)) && f.policy_index != 31) begin
       wt_policy_table_t table_entries;
       table_entries = policy_values[tables[0]];
       foreach (meters[m]) begin
-        meters[m].count_syn(f.policy_index, k + 1, k + T_POLICY + 2, grace_windows, table_entries);
+        int index = match_policy(table_entries, p, meters[m]);
+        meters[m].count_syn(index, k + 1, k + T_POLICY + 2, grace_windows, table_entries);
       end
     end
     f.processed = 1;

@@ -328,6 +328,11 @@ function automatic wt_parsed parse_frame(const ref bytes_t data);
         p.dst_port = get16(data, p.l4 + 2);
         p.flags = data[p.l4+13];
         p.possible_syn = p.flags[TCP_SYN];
+        // a first fragment too short for the flags leaves them to a later one
+        if (fragment[13] && p.l4_length < 20) p.possible_syn = 1;
+      end else begin
+        // offset 8 can overwrite the flags of an overlapping first fragment
+        p.possible_syn = fragment[12:0] == 1;
       end
       return p;
     end
@@ -427,28 +432,34 @@ function automatic void walk_ip6(const ref bytes_t data, input wt_parsed p, inpu
   bit [7:0] next = first;
   int offset = p.l3 + 40;
   int headers = 0;
+  bit first_fragment = 0;
   p.exception = 1;
   p.exc_ip6_ext = 1;
   while (next inside {0, 43, 44, 60}) begin
     bit [7:0] after;
-    // a header whose next-header byte lies outside the window cannot be walked
-    if (headers == 2 || offset + 1 > 127) begin
+    // Every byte the walk reads must lie in the window. For a fragment header
+    // that includes its offset field, which the specification does not list.
+    if (headers == 2 || offset + ((next == 44) ? 3 : 1) > 127) begin
       p.possible_syn = 1;
       return;
     end
     after = data[offset];
     headers++;
     if (next == 44) begin
+      bit [12:0] fragment_offset = 13'(get16(data, offset + 2) >> 3);
       p.exc_fragment = 1;
-      if (get16(data, offset + 2) >> 3 != 0) begin
-        // a later fragment carries no TCP header
-        if (after != 6) begin
+      if (fragment_offset != 0) begin
+        // a later fragment ends the walk and carries no TCP header
+        if (after == 6) p.possible_syn = fragment_offset == 1;
+        else if (after inside {0, 43, 44, 60, 50, 51, 135, 139, 140, 253, 254}) p.possible_syn = 1;
+        else begin
           p.exception = 0;
           p.exc_ip6_ext = 0;
           p.exc_fragment = 0;
         end
         return;
       end
+      first_fragment = 1;
       offset += 8;
     end else begin
       offset += 8 * (int'(data[offset+1]) + 1);
@@ -474,6 +485,8 @@ function automatic void walk_ip6(const ref bytes_t data, input wt_parsed p, inpu
   p.dst_port = get16(data, p.l4 + 2);
   p.flags = data[p.l4+13];
   p.possible_syn = p.flags[TCP_SYN];
+  // a first fragment too short for the flags leaves them to a later one
+  if (first_fragment && int'(get16(data, p.l3 + 4)) - (offset - p.l3 - 40) < 20) p.possible_syn = 1;
 endfunction
 
 // Plain SipHash-2-4 in SystemVerilog, checked against OpenSSL in the model self-test

@@ -91,6 +91,8 @@ def cases():
     yield "ip4_options_ack", l2(2) / IP(src="172.16.1.3", dst=SERVICE4, options=b"\x01" * 8) / TCP(sport=40031, dport=443, flags="A")
     yield "ip4_first_fragment_syn", l2(1) / ip4(flags="MF") / syn(full, sport=40032, payload=b"z" * 64)
     yield "ip4_later_fragment", l2(0) / ip4(frag=20, proto=6) / Raw(b"q" * 80)
+    yield "ip4_first_fragment_short", l2(1) / ip4(flags="MF", proto=6) / Raw(bytes(TCP(sport=40036, dport=443, flags="A"))[:12])
+    yield "ip4_fragment_offset_one", l2(0) / ip4(frag=1, proto=6) / Raw(bytes(TCP(sport=40037, dport=443, flags="S")))
     yield "ip6_hop_by_hop", l2(0) / ip6() / IPv6ExtHdrHopByHop() / syn(full, sport=40033)
     yield "ip6_routing", l2(1) / ip6() / IPv6ExtHdrRouting() / TCP(sport=40034, dport=443, flags="A")
     yield "ip6_fragment", l2(2) / ip6() / IPv6ExtHdrFragment(m=1) / syn(full, sport=40035)
@@ -132,6 +134,7 @@ def ip6_ext_cases():
         ("hop_by_hop_ah", [hop_by_hop(8), AH(nh=6, payloadlen=4, spi=2, seq=1, icv=b"\x00" * 12)], "fail", 32),
         ("chain_56", [hop_by_hop(56)], "exc", 56),
         ("chain_64", [hop_by_hop(64)], "exc", 64),
+        ("chain_72_destination", [hop_by_hop(72), IPv6ExtHdrDestOpt()], "exc", 80),
     ]
     for vlans in range(3):
         l3 = 14 + 4 * vlans
@@ -156,6 +159,14 @@ def ip6_ext_cases():
         later = IPv6ExtHdrFragment(offset=20, m=1, id=12, nh=6)
         frame = l2(vlans) / ip6() / IPv6ExtHdrDestOpt() / later / Raw(segment)
         yield f"destination_fragment_later_vlan{vlans}", "exc", frame
+        later = IPv6ExtHdrFragment(offset=1, m=1, id=13, nh=6)
+        yield f"fragment_offset_one_vlan{vlans}", "excsyn", l2(vlans) / ip6() / later / Raw(segment)
+        later = IPv6ExtHdrFragment(offset=40, m=1, id=14, nh=60)
+        frame = l2(vlans) / ip6() / later / Raw(bytes(IPv6ExtHdrDestOpt(nh=6)) + segment)
+        yield f"fragment_later_destination_vlan{vlans}", "excsyn", frame
+        first = IPv6ExtHdrFragment(offset=0, m=1, id=15, nh=6)
+        frame = l2(vlans) / ip6() / first / Raw(segment[:12])
+        yield f"fragment_first_short_vlan{vlans}", "excsyn", frame
         frame = l2(vlans) / ip6() / ESP(spi=1, seq=1, data=segment)
         yield f"esp_vlan{vlans}", "excsyn", frame
         frame = l2(vlans) / ip6() / hop_by_hop(8) / UDP(sport=53, dport=53) / Raw(b"u" * 20)

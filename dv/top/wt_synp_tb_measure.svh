@@ -1215,9 +1215,10 @@ task automatic test_register_map();
   register_write_checked(wt_dpi_reg("ID", 0), 32'h0000_0000, slverr, 4'b0001);
   register_check_all("after strobes", 0);
 
-  // commits take their field from byte 0 and refuse an index above 16
+  // commits take their field from byte 0 and refuse a value above 16
   register_write_checked(wt_dpi_reg("POLICY_COMMIT", 0), 32'd17, slverr);
-  register_write_checked(wt_dpi_reg("POLICY_COMMIT", 0), 32'd31, slverr);
+  register_write_checked(wt_dpi_reg("POLICY_COMMIT", 0), 32'h0000_0021, slverr);
+  register_write_checked(wt_dpi_reg("POLICY_COMMIT", 0), 32'h0000_00FF, slverr);
   register_write_checked(wt_dpi_reg("POLICY_COMMIT", 0), 32'h0000_0011, okay, 4'b1110);
   register_write_checked(wt_dpi_reg("KEY_COMMIT", 0), 32'h0000_0003, okay, 4'b0010);
   axil_read(wt_dpi_reg("STATUS", 0), value, response);

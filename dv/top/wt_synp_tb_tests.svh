@@ -1059,11 +1059,11 @@ function automatic wt_packet threshold_ack(int id, bit [7:0] host);
   return p;
 endfunction
 
-// a commit to the index of an engaged meter keeps its count, state and grace period
+// A commit of new thresholds to the index of an engaged meter keeps its state
+// and grace period. A commit of a new address clears it.
 task automatic test_commit_engaged();
-  wt_frame_rec syns[$];
-  wt_frame_rec acks[$];
-  wt_frame_rec idle_syn;
+  wt_frame_rec kept[$];
+  wt_frame_rec cleared[$];
   setup();
   calibrate_rate(3000);
   reg_write("GRACE_WINDOWS", 0, 32'd3);
@@ -1074,32 +1074,35 @@ task automatic test_commit_engaged();
   for (int i = 0; i < 8; i++) void'(send(threshold_syn(6100 + i, 8'd1), 2));
   wait_cycles(150);
 
-  // same service, other address bits below the prefix, thresholds that never engage
-  policy_entry(4, 0, {96'h0, 32'h0A00_09FF}, 24, 443, MODE_THRESHOLD, RATE_MAX, 24'd0);
-  for (int i = 0; i < 6; i++) begin
-    syns.push_back(send(threshold_syn(6120 + i, 8'd2), 3));
-    acks.push_back(send(threshold_ack(6140 + i, 8'd3), 3));
+  // thresholds only: still engaged and in grace
+  policy_entry(4, 0, {96'h0, 32'h0A00_0900}, 24, 443, MODE_THRESHOLD, RATE_MAX, 24'd0);
+  for (int i = 0; i < 4; i++) begin
+    kept.push_back(send(threshold_syn(6120 + i, 8'd2), 3));
+    kept.push_back(send(threshold_ack(6140 + i, 8'd3), 3));
   end
   wait_idle(50);
-  model.finish(cycle);
-  foreach (syns[i]) begin
-    if (syns[i].final_outcome == null || syns[i].final_outcome.kind != KIND_ANSWER)
-      tb_error($sformatf("SYN %0d after the commit was not answered", syns[i].serial));
-  end
-  foreach (acks[i]) begin
-    if (acks[i].final_outcome == null || acks[i].final_outcome.class_id != CLASS_GRACE ||
-        acks[i].seen != SEEN_HOST)
-      tb_error($sformatf("ACK %0d after the commit was not forwarded as GRACE", acks[i].serial));
-  end
 
-  // a window without SYNs disengages it, and the new RATE_HIGH keeps it idle
-  wait_until(next_window_start(cycle) + 2 * 3000 + 500);
-  idle_syn = send(threshold_syn(6160, 8'd4), 0);
+  // other address bits below the prefix: the meter starts idle with a count of 0
+  policy_entry(4, 0, {96'h0, 32'h0A00_09FF}, 24, 443, MODE_THRESHOLD, 24'd5, 24'd2);
+  for (int i = 0; i < 4; i++) begin
+    cleared.push_back(send(threshold_syn(6160 + i, 8'd2), 3));
+    cleared.push_back(send(threshold_ack(6180 + i, 8'd3), 3));
+  end
   wait_idle(50);
   model.finish(cycle);
-  if (idle_syn.final_outcome == null || idle_syn.seen != SEEN_HOST ||
-      idle_syn.final_outcome.class_id != CLASS_PASS)
-    tb_error("the entry engaged again under a RATE_HIGH that never engages");
+
+  foreach (kept[i]) begin
+    wt_frame_rec f = kept[i];
+    if (f.final_outcome == null || (i % 2 == 0 && f.final_outcome.kind != KIND_ANSWER) ||
+        (i % 2 == 1 && (f.seen != SEEN_HOST || f.final_outcome.class_id != CLASS_GRACE)))
+      tb_error($sformatf("frame %0d after a thresholds-only commit: not engaged or not in grace",
+                         f.serial));
+  end
+  foreach (cleared[i]) begin
+    wt_frame_rec f = cleared[i];
+    if (f.final_outcome == null || f.seen != SEEN_HOST || f.final_outcome.class_id != CLASS_PASS)
+      tb_error($sformatf("frame %0d after an address commit: not idle", f.serial));
+  end
 endtask
 
 // grace of 0, 1 and 3 windows across window ends
@@ -1260,11 +1263,12 @@ task automatic first_cycle_round(int round);
   if (!axil_done[key_write.id] || axil_response[key_write.id] != 0)
     tb_error("FLOW_KEY0 write in the first cycle after reset");
 
-  // the rest of the key, so that digests show the first write took effect
+  // The rest of the key, so that digests show the first write took effect. The
+  // host agent checks digests with the newest key, so the frames before go first.
+  wait_idle(100);
   for (int w = 1; w < 4; w++) reg_write("FLOW_KEY", w, TEST_FLOW_KEY[32*w+:32]);
   reg_write("FLOW_KEY_COMMIT", 0, 32'h1);
   services(MODE_PROXY);
-  wait_idle(100);
   if (rx_not_accepted != (rx_first ? 1 : 0))
     tb_error($sformatf("round %0d: %0d frame starts not accepted", round, rx_not_accepted));
   if (host_tx_seen - host_seen != 1 || host_tx_expected.size() != 0)
@@ -1527,6 +1531,24 @@ task automatic test_ip6_ext();
     end
     wait_idle(100);
   end
+
+  // With unknown ports an engaged entry wins over a lower idle one of another
+  // port, so every frame goes as in proxy mode and forwarded ones report entry 2.
+  policy_entry(1, 1, {32'h2001_0db8, 96'h0}, 64, 80, MODE_OFF);
+  policy_entry(2, 1, {32'h2001_0db8, 96'h0}, 64, 443, MODE_PROXY);
+  policy_default(MODE_OFF);
+  wait_idle(20);
+  foreach (cases[i]) begin
+    wt_frame_rec f = new();
+    f.data = cases[i].data;
+    f.serial = serial_counter++;
+    put16(f.data, 6, CLIENT_MAC_PREFIX);
+    put32(f.data, 8, f.serial);
+    send_frame(f, i % 2);
+  end
+  wait_idle(100);
+  expected_syns *= 2;
+  expected_exceptions *= 2;
   model.finish(cycle);
   if (model.counters[CNT_DROP_EXC_SYN] != expected_syns)
     tb_error($sformatf("%0d exception SYNs dropped, expected %0d", model.counters[CNT_DROP_EXC_SYN],
