@@ -1292,7 +1292,7 @@ task automatic reset_everywhere();
     void'(send(p, i % 3));
   end
   for (int i = 0; i < 16; i++) host_tx_send(700 + 97 * i);
-  for (int i = 0; i < 40; i++) command(OP_INSERT, 12'(i + 1), 16'(i * 13));
+  for (int i = 0; i < 120; i++) command(OP_INSERT, 12'(i + 1), 16'(i * 13));
   for (int i = 0; i < 20; i++) begin
     axil_request_t r;
     r.write = i % 2 == 0;
