@@ -1037,7 +1037,8 @@ task automatic register_burst(int count, bit writes, bit reads, output longint w
       register_value[address] = data;
     end
     if (reads) begin
-      int address = wt_dpi_reg("MSS", i % MSS_ENTRIES);
+      string names[3] = '{"EPOCH_LENGTH", "RATE_WINDOW", "PENDING_AGE"};
+      int address = wt_dpi_reg(names[i%3], 0);
       read_ids.push_back(register_post(0, address, 0));
       read_addresses.push_back(address);
     end

@@ -1022,7 +1022,7 @@ task automatic test_policy_commit();
     policy_commit(5);
     accepted = model.policy_from[model.policy_from.size()-1];
     responded = model.policy_until[model.policy_until.size()-1];
-    wait_idle(50);
+    wait_idle();
     model.finish(cycle);
 
     // the model gave each frame the old entry, the new one, or either inside the commit
@@ -1080,7 +1080,7 @@ task automatic test_commit_engaged();
     kept.push_back(send(threshold_syn(6120 + i, 8'd2), 3));
     kept.push_back(send(threshold_ack(6140 + i, 8'd3), 3));
   end
-  wait_idle(50);
+  wait_idle();
 
   // other address bits below the prefix: the meter starts idle with a count of 0
   policy_entry(4, 0, {96'h0, 32'h0A00_09FF}, 24, 443, MODE_THRESHOLD, 24'd5, 24'd2);
@@ -1088,7 +1088,7 @@ task automatic test_commit_engaged();
     cleared.push_back(send(threshold_syn(6160 + i, 8'd2), 3));
     cleared.push_back(send(threshold_ack(6180 + i, 8'd3), 3));
   end
-  wait_idle(50);
+  wait_idle();
   model.finish(cycle);
 
   foreach (kept[i]) begin
@@ -1126,7 +1126,7 @@ task automatic test_grace_windows();
       for (int i = 0; i < 20; i++) acks.push_back(send(threshold_ack(6300 + 100 * g + 20 * w + i, 8'd2), 140));
       void'(send(threshold_syn(6210 + 100 * g + w, 8'd1), 0));
     end
-    wait_idle(50);
+    wait_idle();
     model.finish(cycle);
 
     // grace ends between GRACE_WINDOWS - 1 and GRACE_WINDOWS windows after engaging
