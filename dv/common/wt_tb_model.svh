@@ -191,7 +191,7 @@ class wt_meter;
     end
   endfunction
 
-  // a commit that changes what an entry matches or its mode starts its meter afresh
+  // a commit without KEEP_METER starts the meter afresh
   function void clear(int index);
     count[index] = 0;
     engaged[index] = 0;
@@ -401,10 +401,10 @@ class wt_model;
     bit [31:0] old_value;
     if (response != 2'(wt_dpi_const("RESP_OKAY"))) return;
 
-    // commits act only on byte 0, registers keep the bytes whose strobe is low
+    // commits act only with byte 0, registers keep the bytes whose strobe is low
     if (address == wt_dpi_reg("POLICY_COMMIT", 0) || address == wt_dpi_reg("KEY_COMMIT", 0)) begin
       if (!strobe[0]) return;
-      data = {24'h0, data[7:0]};
+      data = {23'h0, strobe[1] && address == wt_dpi_reg("POLICY_COMMIT", 0) && data[8], data[7:0]};
     end else if (address != wt_dpi_reg("FLOW_KEY_COMMIT", 0) && strobe != 4'hF) begin
       old_value = register_value(address);
       for (int b = 0; b < 4; b++) if (!strobe[b]) data[8*b+:8] = old_value[8*b+:8];
@@ -463,7 +463,8 @@ class wt_model;
     if (address == wt_dpi_reg("POLICY_MODE", 0)) staged.mode = data[1:0];
     if (address == wt_dpi_reg("POLICY_RATE_HIGH", 0)) staged.high = data[23:0];
     if (address == wt_dpi_reg("POLICY_RATE_LOW", 0)) staged.low = data[23:0];
-    if (address == wt_dpi_reg("POLICY_COMMIT", 0)) commit_policy(int'(data[7:0]), accepted, responded);
+    if (address == wt_dpi_reg("POLICY_COMMIT", 0))
+      commit_policy(int'(data[7:0]), data[8], accepted, responded);
   endfunction
 
   // what a register holds, for writes with byte strobes; keys hold what they do not show
@@ -496,18 +497,13 @@ class wt_model;
   endfunction
 
   // the staging entry replaces one table entry; the default takes mode and thresholds only
-  function void commit_policy(int index, longint accepted, longint responded);
+  function void commit_policy(int index, bit keep_meter, longint accepted, longint responded);
     wt_policy_table_t table_entries;
     if (index > POLICY_ENTRIES) return;
     table_entries = policy_values[policy_values.size()-1];
 
-    // a change of anything but thresholds and the valid bit clears the meter
-    if (table_entries[index].mode != staged.mode ||
-        (index != POLICY_DEFAULT && (table_entries[index].addr != staged.addr ||
-                                     table_entries[index].prefix != staged.prefix ||
-                                     table_entries[index].ip6 != staged.ip6 ||
-                                     table_entries[index].port != staged.port ||
-                                     table_entries[index].any_port != staged.any_port))) begin
+    // a commit without KEEP_METER starts the meter afresh
+    if (!keep_meter) begin
       meter_event_cycle.push_back(accepted);
       meter_event_index.push_back(index);
       meter_event_window.push_back(0);
@@ -906,8 +902,12 @@ class wt_model;
       newer = 0;
       foreach (pending[j]) if (pending[j].order > e.order && pending[j].written < verdict) newer++;
       if (newer >= 32) continue;
-      if (verdict - e.written > pending_age + TIME_SLACK) continue;
-      if (verdict - e.written >= pending_age - TIME_SLACK) removed_maybe = 1;
+      // ages count ticks of ceil(PENDING_AGE / 4) cycles and end at the fifth tick
+      begin
+        longint tick = (pending_age <= 0) ? 1 : (pending_age + 3) / 4;
+        if (verdict - e.written > 5 * tick + TIME_SLACK) continue;
+        if (verdict - e.written > 4 * tick - TIME_SLACK) removed_maybe = 1;
+      end
       foreach (inserts[n]) begin
         wt_cmd_rec c = commands[inserts[n]];
         longint last = (c.complete_cycle < 0) ? 64'h7FFF_FFFF_FFFF : c.complete_cycle;

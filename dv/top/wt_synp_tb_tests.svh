@@ -29,14 +29,17 @@ task automatic policy_stage(bit ip6, bit [127:0] address, int prefix, int port, 
 endtask
 
 // the staging entry into entry n, 0 to 15, or 16 for the default
-task automatic policy_commit(int n, bit expect_error = 0);
-  reg_write("POLICY_COMMIT", 0, 32'(n), expect_error);
+task automatic policy_commit(int n, bit expect_error = 0, bit keep_meter = 0);
+  bit [31:0] data = 32'(n);
+  if (keep_meter) data |= 32'(wt_dpi_const("POLICY_COMMIT_KEEP_METER_MASK"));
+  reg_write("POLICY_COMMIT", 0, data, expect_error);
 endtask
 
 task automatic policy_entry(int n, bit ip6, bit [127:0] address, int prefix, int port,
-                            bit [1:0] mode, bit [23:0] high = RATE_MAX, bit [23:0] low = 24'h0);
+                            bit [1:0] mode, bit [23:0] high = RATE_MAX, bit [23:0] low = 24'h0,
+                            bit keep_meter = 0);
   policy_stage(ip6, address, prefix, port, mode, high, low);
-  policy_commit(n);
+  policy_commit(n, 0, keep_meter);
 endtask
 
 // the default entry takes only mode and thresholds from the staging entry
@@ -1059,8 +1062,8 @@ function automatic wt_packet threshold_ack(int id, bit [7:0] host);
   return p;
 endfunction
 
-// A commit of new thresholds to the index of an engaged meter keeps its state
-// and grace period. A commit of a new address clears it.
+// A commit with KEEP_METER to the index of an engaged meter keeps its state and
+// grace period. A commit without it clears the meter.
 task automatic test_commit_engaged();
   wt_frame_rec kept[$];
   wt_frame_rec cleared[$];
@@ -1074,16 +1077,16 @@ task automatic test_commit_engaged();
   for (int i = 0; i < 8; i++) void'(send(threshold_syn(6100 + i, 8'd1), 2));
   wait_cycles(150);
 
-  // thresholds only: still engaged and in grace
-  policy_entry(4, 0, {96'h0, 32'h0A00_0900}, 24, 443, MODE_THRESHOLD, RATE_MAX, 24'd0);
+  // new thresholds with KEEP_METER: still engaged and in grace
+  policy_entry(4, 0, {96'h0, 32'h0A00_0900}, 24, 443, MODE_THRESHOLD, RATE_MAX, 24'd0, 1);
   for (int i = 0; i < 4; i++) begin
     kept.push_back(send(threshold_syn(6120 + i, 8'd2), 3));
     kept.push_back(send(threshold_ack(6140 + i, 8'd3), 3));
   end
   wait_idle();
 
-  // other address bits below the prefix: the meter starts idle with a count of 0
-  policy_entry(4, 0, {96'h0, 32'h0A00_09FF}, 24, 443, MODE_THRESHOLD, 24'd5, 24'd2);
+  // the same service without KEEP_METER: the meter starts idle with a count of 0
+  policy_entry(4, 0, {96'h0, 32'h0A00_0900}, 24, 443, MODE_THRESHOLD, 24'd5, 24'd2);
   for (int i = 0; i < 4; i++) begin
     cleared.push_back(send(threshold_syn(6160 + i, 8'd2), 3));
     cleared.push_back(send(threshold_ack(6180 + i, 8'd3), 3));
@@ -1095,13 +1098,13 @@ task automatic test_commit_engaged();
     wt_frame_rec f = kept[i];
     if (f.final_outcome == null || (i % 2 == 0 && f.final_outcome.kind != KIND_ANSWER) ||
         (i % 2 == 1 && (f.seen != SEEN_HOST || f.final_outcome.class_id != CLASS_GRACE)))
-      tb_error($sformatf("frame %0d after a thresholds-only commit: not engaged or not in grace",
+      tb_error($sformatf("frame %0d after a KEEP_METER commit: not engaged or not in grace",
                          f.serial));
   end
   foreach (cleared[i]) begin
     wt_frame_rec f = cleared[i];
     if (f.final_outcome == null || f.seen != SEEN_HOST || f.final_outcome.class_id != CLASS_PASS)
-      tb_error($sformatf("frame %0d after an address commit: not idle", f.serial));
+      tb_error($sformatf("frame %0d after a commit without KEEP_METER: not idle", f.serial));
   end
 endtask
 
