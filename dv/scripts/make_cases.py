@@ -1,12 +1,28 @@
 #!/usr/bin/env python3
-"""Write the Scapy-built receive frames of the top-level cases test."""
+"""Write the Scapy-built receive frames of the top-level cases and IPv6 extension header tests."""
 
 import sys
 from pathlib import Path
 
-from scapy.all import IP, TCP, UDP, Dot1Q, Ether, IPv6, IPv6ExtHdrFragment, IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, Raw
+from scapy.all import (
+    IP,
+    TCP,
+    UDP,
+    Dot1Q,
+    Ether,
+    IPv6,
+    IPv6ExtHdrDestOpt,
+    IPv6ExtHdrFragment,
+    IPv6ExtHdrHopByHop,
+    IPv6ExtHdrRouting,
+    PadN,
+    Raw,
+)
+from scapy.layers.ipsec import AH, ESP
 
-OUTPUT = Path(__file__).resolve().parent.parent / "tests" / "cases" / "frames.txt"
+CASES = Path(__file__).resolve().parent.parent / "tests" / "cases"
+OUTPUT = CASES / "frames.txt"
+OUTPUT_IP6_EXT = CASES / "ip6_ext.txt"
 NIC = "02:00:00:00:00:01"
 CLIENT = "02:5e:00:00:00:00"
 SERVICE4 = "10.0.0.80"
@@ -75,6 +91,8 @@ def cases():
     yield "ip4_options_ack", l2(2) / IP(src="172.16.1.3", dst=SERVICE4, options=b"\x01" * 8) / TCP(sport=40031, dport=443, flags="A")
     yield "ip4_first_fragment_syn", l2(1) / ip4(flags="MF") / syn(full, sport=40032, payload=b"z" * 64)
     yield "ip4_later_fragment", l2(0) / ip4(frag=20, proto=6) / Raw(b"q" * 80)
+    yield "ip4_first_fragment_short", l2(1) / ip4(flags="MF", proto=6) / Raw(bytes(TCP(sport=40036, dport=443, flags="A"))[:12])
+    yield "ip4_fragment_offset_one", l2(0) / ip4(frag=1, proto=6) / Raw(bytes(TCP(sport=40037, dport=443, flags="S")))
     yield "ip6_hop_by_hop", l2(0) / ip6() / IPv6ExtHdrHopByHop() / syn(full, sport=40033)
     yield "ip6_routing", l2(1) / ip6() / IPv6ExtHdrRouting() / TCP(sport=40034, dport=443, flags="A")
     yield "ip6_fragment", l2(2) / ip6() / IPv6ExtHdrFragment(m=1) / syn(full, sport=40035)
@@ -89,18 +107,94 @@ def cases():
     yield "truncated_tcp", l2(0) / ip4(len=100) / TCP(sport=40043, dport=443, flags="A")
 
 
+def hop_by_hop(length):
+    # 2 bytes of header and a PadN option filling the rest
+    return IPv6ExtHdrHopByHop(options=[PadN(optdata=b"\x00" * (length - 4))])
+
+
+def ip6_ext_cases():
+    """Each case with its class under the walk of the Parsing section, worked out by hand.
+
+    A walk that ends in TCP gives an exception that is possibly a SYN (excsyn) when the
+    flags have SYN set and an exception (exc) otherwise. A failed walk gives excsyn
+    whatever the flags, a later fragment with next header 6 gives exc, and a walk
+    that ends in another protocol gives nottcp.
+    """
+    routing = IPv6ExtHdrRouting(addresses=["2001:db8::9"])
+    chains = [
+        ("hop_by_hop", [hop_by_hop(8)], "exc", 8),
+        ("routing", [routing], "exc", 24),
+        ("destination", [IPv6ExtHdrDestOpt()], "exc", 8),
+        ("fragment_first", [IPv6ExtHdrFragment(offset=0, m=1, id=7)], "exc", 8),
+        ("fragment_atomic", [IPv6ExtHdrFragment(offset=0, m=0, id=8)], "exc", 8),
+        ("two_headers", [hop_by_hop(8), IPv6ExtHdrDestOpt()], "exc", 16),
+        ("routing_fragment", [routing, IPv6ExtHdrFragment(offset=0, m=1, id=9)], "exc", 32),
+        ("third_header", [hop_by_hop(8), IPv6ExtHdrDestOpt(), routing], "fail", 40),
+        ("ah", [AH(nh=6, payloadlen=4, spi=1, seq=1, icv=b"\x00" * 12)], "fail", 24),
+        ("hop_by_hop_ah", [hop_by_hop(8), AH(nh=6, payloadlen=4, spi=2, seq=1, icv=b"\x00" * 12)], "fail", 32),
+        ("chain_56", [hop_by_hop(56)], "exc", 56),
+        ("chain_64", [hop_by_hop(64)], "exc", 64),
+        ("chain_72_destination", [hop_by_hop(72), IPv6ExtHdrDestOpt()], "exc", 80),
+    ]
+    for vlans in range(3):
+        l3 = 14 + 4 * vlans
+        for name, headers, kind, length in chains:
+            # the TCP flags byte lies past the 128-byte window
+            if kind == "exc" and l3 + 40 + length + 13 > 127:
+                kind = "fail"
+            for flags in ("S", "A"):
+                frame = l2(vlans) / ip6(source=f"2001:db8:0:6::{vlans}")
+                for header in headers:
+                    frame = frame / header
+                frame = frame / TCP(sport=41000 + len(name), dport=443, seq=0x1000, flags=flags)
+                expect = "excsyn" if kind == "fail" or (kind == "exc" and flags == "S") else kind
+                yield f"{name}_{flags.lower()}_vlan{vlans}", expect, frame
+
+        # later fragments carry no TCP header, whatever their bytes look like
+        later = IPv6ExtHdrFragment(offset=100, m=1, id=10, nh=6)
+        segment = bytes(TCP(sport=41100, dport=443, flags="S"))
+        yield f"fragment_later_tcp_vlan{vlans}", "exc", l2(vlans) / ip6() / later / Raw(segment)
+        later = IPv6ExtHdrFragment(offset=100, m=0, id=11, nh=17)
+        yield f"fragment_later_udp_vlan{vlans}", "nottcp", l2(vlans) / ip6() / later / Raw(segment)
+        later = IPv6ExtHdrFragment(offset=20, m=1, id=12, nh=6)
+        frame = l2(vlans) / ip6() / IPv6ExtHdrDestOpt() / later / Raw(segment)
+        yield f"destination_fragment_later_vlan{vlans}", "exc", frame
+        later = IPv6ExtHdrFragment(offset=1, m=1, id=13, nh=6)
+        yield f"fragment_offset_one_vlan{vlans}", "excsyn", l2(vlans) / ip6() / later / Raw(segment)
+        later = IPv6ExtHdrFragment(offset=40, m=1, id=14, nh=60)
+        frame = l2(vlans) / ip6() / later / Raw(bytes(IPv6ExtHdrDestOpt(nh=6)) + segment)
+        yield f"fragment_later_destination_vlan{vlans}", "excsyn", frame
+        first = IPv6ExtHdrFragment(offset=0, m=1, id=15, nh=6)
+        frame = l2(vlans) / ip6() / first / Raw(segment[:12])
+        yield f"fragment_first_short_vlan{vlans}", "excsyn", frame
+        frame = l2(vlans) / ip6() / ESP(spi=1, seq=1, data=segment)
+        yield f"esp_vlan{vlans}", "excsyn", frame
+        frame = l2(vlans) / ip6() / hop_by_hop(8) / UDP(sport=53, dport=53) / Raw(b"u" * 20)
+        yield f"hop_by_hop_udp_vlan{vlans}", "nottcp", frame
+
+
+def write_frames(path, header, rows):
+    lines = [f"# Generated by dv/scripts/make_cases.py with Scapy. Do not edit.", header] + rows
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("\n".join(lines) + "\n")
+    print(f"{len(rows)} frames written to {path}")
+
+
+def padded(packet):
+    data = bytes(packet)
+    return data + bytes(max(0, 60 - len(data)))
+
+
 def main():
-    lines = [f"# Generated by dv/scripts/make_cases.py with Scapy. Do not edit.", "# name mac_error frame-hex"]
+    rows = []
     for name, packet in cases():
-        data = bytes(packet)
-        if len(data) < 60:
-            data = data + bytes(60 - len(data))
-        lines.append(f"{name} 0 {data.hex()}")
+        data = padded(packet)
+        rows.append(f"{name} 0 {data.hex()}")
         if name == "ip4_syn_vlan0":
-            lines.append(f"{name}_mac_error 1 {data.hex()}")
-    OUTPUT.parent.mkdir(parents=True, exist_ok=True)
-    OUTPUT.write_text("\n".join(lines) + "\n")
-    print(f"{len(lines) - 2} frames written to {OUTPUT}")
+            rows.append(f"{name}_mac_error 1 {data.hex()}")
+    write_frames(OUTPUT, "# name mac_error frame-hex", rows)
+    rows = [f"{name} 0 {expect} {padded(packet).hex()}" for name, expect, packet in ip6_ext_cases()]
+    write_frames(OUTPUT_IP6_EXT, "# name mac_error class frame-hex", rows)
     return 0
 
 
