@@ -631,8 +631,13 @@ The SYN-ACK is the SYN rewritten in place and cut after its TCP header:
   shift becomes ``ADV_WSCALE``, SACK-permitted is kept, TSval becomes the
   timestamp counter and TSecr the client's TSval. Bytes of unknown options
   become NOP (1). Only the first copy of a known option is rewritten, and a
-  second copy is left as it is. NOP, EOL and the bytes after EOL are kept, so a client that pads with
-nonzero bytes after EOL gets them back.
+  second copy is left as it is. NOP, EOL and the bytes after EOL are kept,
+  so a client that pads with nonzero bytes after EOL gets them back.
+
+TSval is the value the timestamp counter holds in one cycle between the
+SYN's first beat on MAC RX and the SYN-ACK's first beat on MAC TX. The cycle
+is not fixed further, so a SYN-ACK can carry a value one tick older than the
+counter when it leaves.
 * The TCP checksum is correct for the new segment.
 * A frame shorter than 60 bytes is padded with zero bytes to 60.
 
