@@ -636,8 +636,8 @@ The SYN-ACK is the SYN rewritten in place and cut after its TCP header:
 
 TSval is the value the timestamp counter holds in one cycle between the
 SYN's first beat on MAC RX and the SYN-ACK's first beat on MAC TX. The cycle
-is not fixed further, so a SYN-ACK can carry a value one tick older than the
-counter when it leaves.
+is not fixed further, and a SYN-ACK that waited in the queue carries a value
+older than the counter when it leaves.
 * The TCP checksum is correct for the new segment.
 * A frame shorter than 60 bytes is padded with zero bytes to 60.
 
