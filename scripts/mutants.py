@@ -139,6 +139,31 @@ def draw(args):
     print("%d rows in %s" % (len(rows), TABLE))
 
 
+def update(args):
+    """Follow each row's line after edits; a row whose text is gone leaves the table."""
+    kept = []
+    for row in read_table():
+        lines = open(row["file"]).read().split("\n") if os.path.exists(row["file"]) else []
+        index = int(row["line"]) - 1
+        if index < len(lines) and " ".join(lines[index].split()) == " ".join(row["old"].split()):
+            kept.append(row)
+            continue
+        old = " ".join(row["old"].split())
+        found = [n for n, text in enumerate(lines, 1)
+                 if " ".join(text.split("//", 1)[0].split()) == old]
+        if len(found) == 1:
+            print("%s moved from line %s to %d" % (row["id"], row["line"], found[0]))
+            row["line"] = str(found[0])
+            kept.append(row)
+        else:
+            print("%s leaves the table: its line is gone" % row["id"])
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(kept)
+    print("%d rows in %s" % (len(kept), TABLE))
+
+
 def test_command(name):
     for path in TEST_LISTS:
         with open(path) as handle:
@@ -234,6 +259,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=20261220)
+    sub.add_parser("update")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--work", default="build/mutants")
@@ -242,6 +268,9 @@ def main():
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
+        return 0
+    if args.command == "update":
+        update(args)
         return 0
     return run(args)
 
