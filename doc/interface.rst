@@ -696,17 +696,27 @@ the background, parking the last victim in a 16-entry stash if it finds no
 free slot. One chain runs at a time. An insert that finds both buckets full
 while a chain runs waits for it, and no later command executes until the
 waiting insert has written its fingerprint or failed. When a chain ends with
-an insert waiting, the insert runs before any stash drain. A chain ends early and parks its victim in its reserved stash entry when
-an insert waits for it: a drain at its next full bucket, and an insert's
-chain after 8 moves while the stash holds fewer than 8 entries. A stash entry is
-drained by a new chain when no command waits. Once the stash holds 8
-entries, one drain chain may also go ahead of a waiting delete, flush or
-nop, but never two in a row and never ahead of a waiting insert, so every
-waiting command runs after at most one chain. A drain whose pair has no
-free slot parks its entry again, so without this rule a waiting command
-could wait forever. The 16-entry command FIFO behind ``cmd_tready`` is in
-the host command unit, and the filter behind it takes one command at a
-time.
+an insert waiting, the insert's own chain is the next one to start. A chain
+ends early and parks its victim in its reserved stash entry when an insert
+waits for it: a drain at its next full bucket, and an insert's chain after 8
+moves while the stash holds fewer than 8 entries.
+
+A drain is a chain that starts from a stash entry and moves it back into
+the buckets. It takes the entry out of the stash with its first move and
+parks it again if it ends without a free slot, so ``STASH_COUNT`` is one
+lower while a drain runs. Drains start only while the filter has no command
+in progress. One starts whenever no command is waiting. In addition, every
+command taken owes the stash one drain. When the filter is ready for its
+next command and the stash holds 8 or more entries (the drain level), it
+lets the running chain end, runs one drain to its end and only then takes
+the next command, whether or not that drain found a free slot. A command
+therefore waits for at most two chains before it starts. For example,
+back-to-back inserts near 95% occupancy alternate with drains once the stash
+holds 8 entries, so the stash stays close to 8 instead of filling up under
+the inserts' own parked victims. The command FIFO (16 entries) behind
+``cmd_tready`` is in the host command unit and fills while drains hold
+commands back, and ``cmd_tready`` is low while it is full. The filter behind
+it takes one command at a time.
 
 After reset the filter runs a flush, during which lookups miss and commands
 wait in the command FIFO. ``STATUS.FLUSH_BUSY`` shows it.
@@ -1022,6 +1032,11 @@ Where requests meet
      - In order, as if one at a time. A flush is a barrier: it ends any
        chain, waits for the steps in flight, clears everything, completes,
        and only then lets the next command start.
+   * - Commands and stash drains
+     - A drain never starts while a command is in progress, so a waiting
+       insert gets the next chain. With 8 or more entries in the stash
+       when the filter is ready for its next command, that command is taken
+       only after a drain has ended since the previous command was taken.
    * - Flow-key commit and commands
      - The flush it places runs after the commands accepted before the
        commit's write response and before any accepted later. It has no

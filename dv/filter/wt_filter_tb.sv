@@ -144,6 +144,19 @@ module wt_filter_tb #(
   longint ready_low_with_room;
   int outstanding_max;
 
+  // drain turn checks
+  longint stash_falls;
+  longint falls_at_accept;
+  int previous_stash;
+  bit accepted_before;
+  longint turns_checked;
+  bit watch_on;
+  logic [TAG_W-1:0] watch_tag;
+  longint watch_accept_falls;
+  longint watch_done_falls;
+  bit watch_accepted;
+  bit watch_done;
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -185,6 +198,8 @@ module wt_filter_tb #(
         reset_flush_seen = 1'b0;
         reset_flush_pulses = 0;
         head_shown = 1'b0;
+        accepted_before = 1'b0;
+        previous_stash = 0;
         if (clk) begin
           cycle++;
           if (cmd_ready) board.fail("cmd_ready high in reset");
@@ -229,6 +244,8 @@ module wt_filter_tb #(
       if (int'(now.stash_count) > last_stash) stash_rises++;
     end
     last_stash = int'(now.stash_count);
+    if (int'(now.stash_count) < previous_stash) stash_falls++;
+    previous_stash = int'(now.stash_count);
 
     if (insert_valid) board.on_insert_pulse(insert_ev, cycle);
     if (flush_done) begin
@@ -239,9 +256,27 @@ module wt_filter_tb #(
     end
 
     // command port
+    // With the stash at its drain level a command is taken only after a drain since the previous
+    // command, and a drain always takes its entry out of the stash first, so the count must have
+    // fallen in between.
     if (cmd_valid && cmd_ready) begin
       board.on_accept(cmd, cycle, presented.has_expect, presented.expect_status);
       last_progress = cycle;
+      if (accepted_before && int'(now.stash_count) >= CFG.stash_drain_level) begin
+        turns_checked++;
+        if (stash_falls == falls_at_accept)
+          board.fail($sformatf(
+                     "cycle %0d: command taken with stash_count %0d and no drain since the previous one",
+                     cycle,
+                     now.stash_count
+                     ));
+      end
+      accepted_before = 1'b1;
+      falls_at_accept = stash_falls;
+      if (watch_on && cmd.tag == watch_tag) begin
+        watch_accepted = 1'b1;
+        watch_accept_falls = stash_falls;
+      end
     end
     if (cmd_valid && !cmd_ready) begin
       command_waits++;
@@ -277,6 +312,10 @@ module wt_filter_tb #(
     if (cpl_valid && cpl_ready) begin
       head_shown = 1'b0;
       last_progress = cycle;
+      if (watch_on && cpl.tag == watch_tag) begin
+        watch_done = 1'b1;
+        watch_done_falls = stash_falls;
+      end
       if (board.outstanding.size() > 0 && cycle - last_completion > max_gap)
         max_gap = cycle - last_completion;
       last_completion = cycle;
@@ -780,6 +819,115 @@ module wt_filter_tb #(
     end
   endtask
 
+  // Copies of one flow fill its bucket pair and then the stash up to a given count. Every drain
+  // of such an entry fails, so the stash stays where we put it.
+  task automatic pin_stash(flow_t flow, int unsigned entries);
+    for (int unsigned k = 0; k < 2 * SLOTS + entries; k++) issue(OP_INSERT, flow, 1, STATUS_DONE);
+    wait_idle(8 * CFG.max_relocations);
+
+    // one entry may be out on a drain
+    if (int'(status.stash_count) > entries || int'(status.stash_count) + 1 < entries)
+      board.fail($sformatf(
+                 "pinned stash: stash_count %0d, expected %0d", status.stash_count, entries));
+  endtask
+
+  function automatic bit pair_overlaps(flow_t flow, wt_square square);
+    logic [INDEX_W-1:0] first = board.ordered.mask(flow.index);
+    logic [INDEX_W-1:0] second = board.ordered.other(first, flow.fp);
+    logic [INDEX_W-1:0] buckets[4];
+    buckets[0] = board.ordered.mask(square.x.index);
+    buckets[1] = board.ordered.other(buckets[0], square.x.fp);
+    buckets[2] = board.ordered.mask(square.y.index);
+    buckets[3] = board.ordered.other(buckets[2], square.y.fp);
+    foreach (buckets[k]) if (buckets[k] == first || buckets[k] == second) return 1;
+    return 0;
+  endfunction
+
+  task automatic test_drain_turn();
+    int unsigned level = CFG.stash_drain_level;
+    int unsigned fill = CAPACITY * 95 / 100;
+    wt_square square = new();
+    flow_t pinned;
+
+    // back-to-back inserts near 95% with the stash held at its drain level
+    lookup_mode   = LOOKUP_MIXED;
+    ready_percent = 100;
+    for (int round = 0; round < 2; round++) begin
+      pinned = rng.random_flow(CFG.index_w);
+      pin_stash(pinned, level);
+      board.reset_counters();
+      turns_checked = 0;
+      for (int unsigned k = 2 * SLOTS + level; k < fill; k++) begin
+        flow_t fresh = rng.random_flow(CFG.index_w);
+        issue(OP_INSERT, fresh);
+        live.push_back(fresh);
+        while (requests.size() > 1) @(posedge clk);
+      end
+      for (int k = 0; k < 200; k++) begin
+        if (rng.chance(60)) begin
+          flow_t fresh = rng.random_flow(CFG.index_w);
+          issue(OP_INSERT, fresh);
+          live.push_back(fresh);
+        end else if (live.size() > 0) begin
+          int position = rng.below(live.size());
+          issue(OP_DELETE, live[position]);
+          forget(position);
+        end
+        while (requests.size() > 1) @(posedge clk);
+      end
+      wait_quiet(8 * CFG.max_relocations);
+      $display("round %0d: %0d commands taken with the stash at its drain level, %0d inserts full",
+               round, turns_checked, board.inserts_full);
+      if (turns_checked < 100)
+        board.fail($sformatf("round %0d: only %0d commands met a drain turn", round, turns_checked
+                   ));
+      issue(OP_FLUSH, '0, 1, STATUS_DONE);
+      live.delete();
+      wait_quiet();
+    end
+
+    // A waiting insert with a drain due. x starts a chain through four full buckets with the
+    // stash one below its level, y waits for that chain, and the chain parks its victim, which
+    // brings the stash to its level. y must still get the next chain, so no drain takes an entry
+    // out before y completes, and the command behind y then waits for a drain.
+    for (int round = 0; round < 6; round++) begin
+      do begin
+        if (!build_square(square)) begin
+          board.fail("no bucket square for this configuration");
+          return;
+        end
+        pinned = rng.random_flow(CFG.index_w);
+      end while (pair_overlaps(
+          pinned, square
+      ));
+      lookup_mode = LOOKUP_NONE;
+      pin_stash(pinned, level - 1);
+      lookup_mode = LOOKUP_WATCHED;
+      fill_square(square);
+      watch_tag = next_tag + TAG_W'(1);
+      watch_accepted = 1'b0;
+      watch_done = 1'b0;
+      watch_on = 1'b1;
+      issue(OP_INSERT, square.x, 1, STATUS_DONE);
+      issue(OP_INSERT, square.y, 1, STATUS_DONE);
+      issue(OP_NOP, square.x, 1, STATUS_DONE);
+      wait_quiet(8 * CFG.max_relocations);
+      watch_on = 1'b0;
+      if (!watch_accepted || !watch_done)
+        board.fail($sformatf("round %0d: y never completed", round));
+      else if (watch_done_falls != watch_accept_falls)
+        board.fail($sformatf("round %0d: a drain ran while the insert of y waited", round));
+      if (int'(status.stash_count) < level)
+        board.fail($sformatf(
+                   "round %0d: stash_count %0d, the chain of y should have parked",
+                   round,
+                   status.stash_count
+                   ));
+      issue(OP_FLUSH, '0, 1, STATUS_DONE);
+      wait_quiet();
+    end
+  endtask
+
   task automatic test_reset_mid();
     for (int round = 0; round < 4; round++) begin
       lookup_mode   = LOOKUP_MIXED;
@@ -978,6 +1126,8 @@ module wt_filter_tb #(
         "MEASURE burst fill: %0d inserts in %0d cycles, %0d full (%0.4f%%), stash_count max %0d",
         FULL_TARGET, cycle, board.inserts_full, 100.0 * board.inserts_full / FULL_TARGET,
         stash_max);
+    if (board.inserts_full * 10000 > longint'(FULL_TARGET))
+      board.fail("burst fill failures above 1 in 10,000");
     stash_cycles = -1;
   endtask
 
@@ -1024,6 +1174,13 @@ module wt_filter_tb #(
     ready_low_with_room = 0;
     watch_position = 0;
     reset_flush = 1'b0;
+    stash_falls = 0;
+    falls_at_accept = 0;
+    previous_stash = 0;
+    accepted_before = 1'b0;
+    turns_checked = 0;
+    watch_on = 1'b0;
+    watch_tag = '0;
     cmd = '0;
     lookup_req = '0;
     lookup_valid = 1'b0;
@@ -1044,6 +1201,7 @@ module wt_filter_tb #(
       "flush_chain": test_flush_chain();
       "chain_wait": test_chain_wait();
       "drain_wait": test_drain_wait();
+      "drain_turn": test_drain_turn();
       "reset_mid": test_reset_mid();
       "full_95": test_full_95();
       "full_burst": test_full_burst();

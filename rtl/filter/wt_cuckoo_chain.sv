@@ -16,17 +16,15 @@ module wt_cuckoo_chain #(
     localparam int unsigned WORD_AW = CFG.index_w - 5,
     localparam int unsigned WORD_ID_W = BANK_SEL_W + WORD_AW,
     localparam int unsigned ENTRIES = CFG.stash_entries,
-    localparam int unsigned SEL_W = $clog2(ENTRIES),
-    localparam int unsigned COUNT_W = $clog2(ENTRIES + 1)
+    localparam int unsigned SEL_W = $clog2(ENTRIES)
 ) (
     input  logic                                               clk,
     input  logic                                               rst_n,
     input  logic                                               kill,
     input  logic                                               lock,
     input  logic                                               waiting,
-    input  logic                                               insert_pending,
     input  logic                                               insert_waiting,
-    input  logic                                               command_done,
+    input  logic                                               turn_request,
     input  logic                                               start,
     input  logic [   INDEX_W-1:0]                              start_target,
     input  logic                                               start_placed_group,
@@ -38,7 +36,7 @@ module wt_cuckoo_chain #(
     input  logic [   ENTRIES-1:0]                              stash_used,
     input  logic [   ENTRIES-1:0][   INDEX_W-1:0]              stash_index,
     input  logic [   ENTRIES-1:0][      FP_W-1:0]              stash_fp,
-    input  logic [   COUNT_W-1:0]                              stash_count,
+    input  logic                                               drain_due,
     input  logic [      FP_W-1:0]                              victim_fp,
     input  logic [    GROUPS-1:0][     BANKS-1:0]              lookup_busy,
     input  logic [    GROUPS-1:0]                              other_rd_valid,
@@ -68,6 +66,7 @@ module wt_cuckoo_chain #(
     output logic                                               place,
     output logic                                               park,
     output logic [   INDEX_W-1:0]                              park_index,
+    output logic                                               drain_begin,
     output logic                                               drain_place,
     output logic                                               drain_start,
     output logic [     SEL_W-1:0]                              drain_sel,
@@ -119,7 +118,6 @@ module wt_cuckoo_chain #(
 
   // drain choice
   logic drain_go;
-  logic drain_passed;
   logic [ENTRIES-1:0] drain_after;
   logic [ENTRIES-1:0] drain_onehot;
   logic [SEL_W-1:0] drain_pick;
@@ -197,11 +195,11 @@ module wt_cuckoo_chain #(
     end
   end
 
-  // A drain goes ahead of a waiting command only with a full enough stash, never ahead of an
-  // insert, and only once until a command completes, so no command waits behind two chains.
+  // A drain starts when no command waits, or as the turn the command engine gives the stash
+  // between two commands while it is idle.
   assign drain_go = (state == CH_IDLE) && !start && !kill && !lock && (stash_used != '0)
-      && (!waiting || ((stash_count >= COUNT_W'(CFG.stash_drain_level)) && !insert_pending
-      && !drain_passed));
+      && (!waiting || turn_request);
+  assign drain_begin = drain_go;
 
   // reads, either the victim's next bucket or both buckets of a drained entry
   assign want_read = draining ? 2'b11 : {target_group, !target_group};
@@ -368,10 +366,9 @@ module wt_cuckoo_chain #(
 
   // A waiting insert ends a drain at its next full bucket, and an insert chain too once it has made
   // a quarter of its moves, so no insert waits out a whole chain. The victim parks and a later drain
-  // carries on. An insert chain ignores this with the stash at the drain level, because in a
-  // back-to-back burst no drain runs and parked victims would only fill the stash.
-  assign yield_chain = insert_waiting && (drained
-      || ((stash_count < COUNT_W'(CFG.stash_drain_level)) && (steps >= STEP_W'(YIELD_STEPS))));
+  // carries on. An insert chain ignores this with the stash at the drain level, because parked
+  // victims would then only fill the stash faster than the drain turns empty it.
+  assign yield_chain = insert_waiting && (drained || (!drain_due && (steps >= STEP_W'(YIELD_STEPS))));
 
   always_comb begin
     next_action = DO_SWAP;
@@ -512,12 +509,6 @@ module wt_cuckoo_chain #(
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) drain_passed <= 1'b0;
-    else if (drain_go && waiting) drain_passed <= 1'b1;
-    else if (command_done || !waiting) drain_passed <= 1'b0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) lfsr <= LFSR_SEED;
     else lfsr <= {1'b0, lfsr[15:1]} ^ (lfsr[0] ? LFSR_TAPS : '0);
   end
@@ -526,7 +517,7 @@ module wt_cuckoo_chain #(
   a_steps_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) steps <= STEP_W'(CFG.max_relocations));
   a_no_drain_past_insert :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_go |-> !insert_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) drain_go |-> !insert_waiting);
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> (state == CH_IDLE));
   a_quit_only_drain :

@@ -38,9 +38,10 @@ module wt_cuckoo_command #(
     output logic       [OCCUPANCY_W-1:0]                 occupancy,
     output logic                                         lock,
     output logic                                         waiting,
-    output logic                                         insert_pending,
     output logic                                         insert_waiting,
-    output logic                                         command_done,
+    input  logic                                         drain_due,
+    output logic                                         turn_request,
+    input  logic                                         drain_begin,
     output logic                                         kill,
     output logic                                         sweep_start,
     input  logic                                         sweep_done,
@@ -117,6 +118,8 @@ module wt_cuckoo_command #(
   cmd_state_e state;
   cmd_t current;
   logic reset_flush;
+  logic turn_owed;
+  logic turn_active;
   logic [15:0] lfsr;
 
   // pair, ordered by group
@@ -219,11 +222,27 @@ module wt_cuckoo_command #(
   assign sweep_start = (state == CMD_FLUSH) && !chain_busy;
   assign flush_end = (state == CMD_SWEEP) && sweep_done;
   assign stash_clear = flush_end;
-  assign cmd_ready = (state == CMD_IDLE) && cpl_room;
-  assign insert_pending = (cmd_valid && (cmd.opcode == wt_synp_pkg::OP_INSERT))
-      || (!flush_busy && (state != CMD_IDLE) && is_insert);
   assign insert_waiting = (state == CMD_WAIT);
-  assign command_done = cpl_push;
+
+  // drain turn
+  // Every command taken owes the stash one drain. While the stash is at its drain level we let
+  // the running chain end and one drain run to its end before the next command is taken, so that
+  // back-to-back inserts cannot fill the stash. An insert waiting for the chain is not idle, so
+  // it still gets the next chain.
+  assign turn_request = (state == CMD_IDLE) && turn_owed && drain_due;
+  assign cmd_ready = (state == CMD_IDLE) && cpl_room && !turn_request && !turn_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_owed   <= 1'b0;
+      turn_active <= 1'b0;
+    end else begin
+      if (cmd_valid && cmd_ready) turn_owed <= 1'b1;
+      else if (turn_request && drain_begin) turn_owed <= 1'b0;
+      if (turn_request && drain_begin) turn_active <= 1'b1;
+      else if (!chain_busy) turn_active <= 1'b0;
+    end
+  end
 
   // stash and chain updates
   assign victim_remove = commit && (action == DO_VICTIM);
@@ -445,8 +464,11 @@ module wt_cuckoo_command #(
   assert property (@(posedge clk) disable iff (!rst_n)
       stash_chain_start |-> !chain_busy && !victim_valid);
   a_wait_is_insert :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (state == CMD_WAIT) |-> is_insert && insert_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) (state == CMD_WAIT) |-> is_insert);
+  a_drain_while_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_begin |-> (state == CMD_IDLE));
+  a_turn_holds_commands :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_active |-> !cmd_ready);
   a_flush_no_words :
   assert property (@(posedge clk) disable iff (!rst_n)
       flush_busy |-> !rd_valid[0] && !rd_valid[1] && !wr_valid);

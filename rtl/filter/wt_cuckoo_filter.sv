@@ -90,9 +90,10 @@ module wt_cuckoo_filter #(
   logic [OCCUPANCY_W-1:0] occupancy;
   logic lock;
   logic waiting;
-  logic insert_pending;
   logic insert_waiting;
-  logic command_done;
+  logic drain_due;
+  logic turn_request;
+  logic drain_begin;
   logic kill;
   logic sweep_start;
   logic sweep_done;
@@ -261,9 +262,10 @@ module wt_cuckoo_filter #(
       .occupancy         (occupancy),
       .lock              (lock),
       .waiting           (waiting),
-      .insert_pending    (insert_pending),
       .insert_waiting    (insert_waiting),
-      .command_done      (command_done),
+      .drain_due         (drain_due),
+      .turn_request      (turn_request),
+      .drain_begin       (drain_begin),
       .kill              (kill),
       .sweep_start       (sweep_start),
       .sweep_done        (sweep_done),
@@ -316,9 +318,8 @@ module wt_cuckoo_filter #(
       .kill              (kill),
       .lock              (lock),
       .waiting           (waiting),
-      .insert_pending    (insert_pending),
       .insert_waiting    (insert_waiting),
-      .command_done      (command_done),
+      .turn_request      (turn_request),
       .start             (chain_start),
       .start_target      (chain_target),
       .start_placed_group(chain_placed_group),
@@ -330,7 +331,7 @@ module wt_cuckoo_filter #(
       .stash_used        (stash_used),
       .stash_index       (stash_index),
       .stash_fp          (stash_fp),
-      .stash_count       (stash_count),
+      .drain_due         (drain_due),
       .victim_fp         (victim_fp),
       .lookup_busy       (lookup_busy),
       .other_rd_valid    (cmd_rd_valid),
@@ -360,6 +361,7 @@ module wt_cuckoo_filter #(
       .place             (chain_place),
       .park              (chain_park),
       .park_index        (chain_park_index),
+      .drain_begin       (drain_begin),
       .drain_place       (chain_drain_place),
       .drain_start       (chain_drain_start),
       .drain_sel         (chain_drain_sel),
@@ -439,7 +441,8 @@ module wt_cuckoo_filter #(
       .count    (cpl_count)
   );
 
-  assign cpl_room = (cpl_count < CPL_COUNT_W'(CPL_DEPTH));
+  assign cpl_room  = (cpl_count < CPL_COUNT_W'(CPL_DEPTH));
+  assign drain_due = (stash_count >= COUNT_W'(CFG.stash_drain_level));
 
   // status and counter events
   always_comb begin
