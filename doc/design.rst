@@ -102,6 +102,19 @@ room. The peeks take no scoreboard entry and only steer the choice. An
 unstalled step takes 4 cycles. The flush sweep (``wt_cuckoo_sweep``) clears all
 banks in parallel, word by word, yielding to lookups.
 
+Drains used to run only when no command was waiting, so a back-to-back
+stream of inserts never gave the stash a chance. Near 95% load every insert
+that needed a chain parked a victim, the stash filled up and inserts
+started to fail. The command engine now
+keeps a turn flag that every accepted command sets. While the flag is set,
+the engine is idle and the stash is at its drain level, it holds
+``cmd_ready`` low and asks the chain engine for a drain, which starts as
+soon as the running chain ends. The flag clears when that drain starts, and
+``cmd_ready`` stays low until it ends. An insert waiting for the chain is
+not idle, so it still gets the next chain, and a drain never has to yield
+to it. With this rule a back-to-back fill to 95% keeps the stash at 8 or 9
+entries and fails no insert, and the fill takes about 2% longer.
+
 Verdict and delay line
 ~~~~~~~~~~~~~~~~~~~~~~
 
