@@ -17,6 +17,7 @@ rtl/hash/wt_siphash_round.sv
 rtl/hash/wt_flow_hash.sv
 rtl/hash/wt_cookie.sv
 rtl/filter/wt_cuckoo_alt.sv
+rtl/filter/wt_cuckoo_bucket.sv
 rtl/filter/wt_cuckoo_banks.sv
 rtl/filter/wt_cuckoo_lookup.sv
 rtl/filter/wt_cuckoo_stash.sv

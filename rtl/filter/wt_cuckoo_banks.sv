@@ -32,10 +32,7 @@ module wt_cuckoo_banks #(
   logic [GROUPS-1:0][BANKS-1:0] lookup_hold;
   logic [GROUPS-1:0][BANKS-1:0] maint_read;
   logic [GROUPS-1:0][BANKS-1:0] maint_write;
-  logic [WORD_W-1:0] write_data;
 
-  // the sweep writes zeros while no engine writes
-  assign write_data = maint_wr_valid ? maint_wr_data : '0;
 
   if (CFG.index_w < 6 || CFG.index_w > wt_synp_pkg::INDEX_W) begin : g_width_check
     $error("wt_cuckoo_banks needs index_w between 6 and INDEX_W");
@@ -57,15 +54,15 @@ module wt_cuckoo_banks #(
 
       assign bank_en = lookup_hold[g][b] || maint_read[g][b] || peek_rd_valid[g][b]
           || maint_write[g][b] || sweep_wr_valid[g][b];
-      assign bank_we = !lookup_hold[g][b] && !maint_read[g][b] && !peek_rd_valid[g][b]
-          && (maint_write[g][b] || sweep_wr_valid[g][b]);
+      assign bank_we = maint_write[g][b] || sweep_wr_valid[g][b];
 
+      // At most one access per bank and cycle, so the address is an AND-OR of the sources.
       always_comb begin
-        if (lookup_hold[g][b]) bank_addr = lookup_rd_addr[g];
-        else if (maint_read[g][b]) bank_addr = maint_rd_addr[g];
-        else if (peek_rd_valid[g][b]) bank_addr = peek_rd_addr[g][b];
-        else if (maint_write[g][b]) bank_addr = maint_wr_addr;
-        else bank_addr = sweep_wr_addr[g][b];
+        bank_addr = ({WORD_AW{lookup_hold[g][b]}} & lookup_rd_addr[g])
+            | ({WORD_AW{maint_read[g][b]}} & maint_rd_addr[g])
+            | ({WORD_AW{peek_rd_valid[g][b]}} & peek_rd_addr[g][b])
+            | ({WORD_AW{maint_write[g][b]}} & maint_wr_addr)
+            | ({WORD_AW{sweep_wr_valid[g][b]}} & sweep_wr_addr[g][b]);
       end
 
       wt_ram_sp #(
@@ -76,11 +73,11 @@ module wt_cuckoo_banks #(
           .en     (bank_en),
           .wr_en  (bank_we),
           .addr   (bank_addr),
-          .wr_data(write_data),
+          .wr_data(maint_wr_data),
           .rd_data(rd_data[g][b])
       );
 
-      // one access a bank a cycle
+      // one access a bank a cycle, and zero data for the sweep
       a_one_access :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
           {
@@ -91,6 +88,9 @@ module wt_cuckoo_banks #(
             sweep_wr_valid[g][b]
           }
       ));
+      a_sweep_zero :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sweep_wr_valid[g][b] |-> (maint_wr_data == '0));
       a_no_write_under_lookup :
       assert property (@(posedge clk) disable iff (!rst_n)
           lookup_hold[g][b] |-> !maint_write[g][b] && !sweep_wr_valid[g][b]);

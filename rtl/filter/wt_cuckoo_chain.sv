@@ -25,8 +25,8 @@ module wt_cuckoo_chain #(
     input  logic                                               waiting,
     input  logic                                               insert_waiting,
     input  logic                                               turn_request,
+    input  logic                                               turn_held,
     input  logic                                               start,
-    input  logic [   INDEX_W-1:0]                              start_target,
     input  logic                                               start_placed_group,
     input  logic [   INDEX_W-1:0]                              start_placed_index,
     input  logic [SLOT_SEL_W-1:0]                              start_placed_slot,
@@ -70,7 +70,11 @@ module wt_cuckoo_chain #(
     output logic                                               drain_place,
     output logic                                               drain_start,
     output logic [     SEL_W-1:0]                              drain_sel,
-    output logic                                               busy
+    output logic                                               busy,
+    input  logic [   INDEX_W-1:0]                              share_index,
+    input  logic [      FP_W-1:0]                              share_fp,
+    output logic                                               share_busy,
+    output logic [   INDEX_W-1:0]                              share_alt
 );
 
   localparam int unsigned IW = CFG.index_w;
@@ -103,7 +107,6 @@ module wt_cuckoo_chain #(
   logic drained;
   logic [FP_W-1:0] drain_fp;
   logic [INDEX_W-1:0] drain_index;
-  logic [INDEX_W-1:0] drain_base;
   logic [GROUPS-1:0][INDEX_W-1:0] pair;
   logic [STEP_W-1:0] steps;
   logic [GROUPS-1:0] placed_valid;
@@ -134,11 +137,11 @@ module wt_cuckoo_chain #(
   logic abort;
 
   // decision
-  logic [GROUPS-1:0][BUCKET_W-1:0] bucket;
+  logic [GROUPS-1:0] upper;
   logic [GROUPS-1:0][SLOTS-1:0][FP_W-1:0] slot;
-  logic [GROUPS-1:0][SLOTS-1:0] slot_empty;
-  logic [GROUPS-1:0][2:0] empty_count;
+  logic [GROUPS-1:0] room_left;
   logic [GROUPS-1:0][SLOT_SEL_W-1:0] empty_slot;
+  logic roomier_group;
   logic [FP_W-1:0] moving_fp;
   logic swap_group;
   logic [SLOT_SEL_W-1:0] swap_slot;
@@ -162,7 +165,7 @@ module wt_cuckoo_chain #(
   logic [SLOTS-1:0][INDEX_W-1:0] hash_index;
   logic [SLOTS-1:0][FP_W-1:0] hash_fp;
   logic [SLOTS-1:0][INDEX_W-1:0] data_alt;
-  logic [INDEX_W-1:0] drain_alt;
+  logic [INDEX_W-1:0] pair_alt;
   logic [SLOTS-1:0] peek_issue;
   logic peek_group;
   logic peek_go;
@@ -251,11 +254,25 @@ module wt_cuckoo_chain #(
   assign data_bucket = pair[data_group][3] ? rd_word[data_group][WORD_W-1:BUCKET_W]
       : rd_word[data_group][BUCKET_W-1:0];
 
-  // hash 0 also gives the pair of a drained entry in CH_PAIR
+  // Hash 0 also gives the other bucket of a new chain or a drained entry in CH_PAIR, and serves
+  // the command engine whenever we do not hash.
+  assign share_busy = (state == CH_PAIR) || (state == CH_DATA);
+  assign share_alt = data_alt[0];
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_data_alt
     if (s == 0) begin : g_shared
-      assign hash_index[s] = (state == CH_PAIR) ? drain_base : pair[data_group];
-      assign hash_fp[s] = (state == CH_PAIR) ? drain_fp : data_bucket[s*FP_W+:FP_W];
+      always_comb begin
+        if (state == CH_PAIR) begin
+          hash_index[s] = pair[!target_group];
+          hash_fp[s] = moving_fp;
+        end else if (state == CH_DATA) begin
+          hash_index[s] = pair[data_group];
+          hash_fp[s] = data_bucket[s*FP_W+:FP_W];
+        end else begin
+          hash_index[s] = share_index;
+          hash_fp[s] = share_fp;
+        end
+      end
     end else begin : g_own
       assign hash_index[s] = pair[data_group];
       assign hash_fp[s] = data_bucket[s*FP_W+:FP_W];
@@ -270,8 +287,7 @@ module wt_cuckoo_chain #(
     );
   end
 
-  assign drain_base = drain_index & ~GROUP_BIT;
-  assign drain_alt = data_alt[0];
+  assign pair_alt = data_alt[0];
 
   // Peeks take only banks that nobody else uses this cycle and hold no scoreboard entry. Their
   // data steers the victim choice and nothing else, so a stale peek costs a step and never a slot.
@@ -328,21 +344,24 @@ module wt_cuckoo_chain #(
     end
   end
 
-  always_comb begin
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      bucket[g] = pair[g][3] ? word[g][WORD_W-1:BUCKET_W] : word[g][BUCKET_W-1:0];
-      empty_count[g] = '0;
-      empty_slot[g] = '0;
-      for (int unsigned s = 0; s < SLOTS; s++) begin
-        slot[g][s] = bucket[g][s*FP_W+:FP_W];
-        slot_empty[g][s] = (slot[g][s] == '0);
-        empty_count[g] = empty_count[g] + 3'(slot_empty[g][s]);
-      end
-      for (int unsigned s = SLOTS; s > 0; s--) begin
-        if (slot_empty[g][s-1]) empty_slot[g] = SLOT_SEL_W'(s - 1);
-      end
-    end
+  // slot view of the held words and the word written back
+  for (genvar g = 0; g < GROUPS; g++) begin : g_upper
+    assign upper[g] = pair[g][3];
   end
+
+  wt_cuckoo_bucket u_bucket (
+      .word         (word),
+      .upper        (upper),
+      .tie_group    (drain_index[IW-1]),
+      .slot         (slot),
+      .room         (room_left),
+      .empty_slot   (empty_slot),
+      .roomier_group(roomier_group),
+      .write_group  (action_group),
+      .write_slot   (action_slot),
+      .write_fp     (moving_fp),
+      .write_word   (wr_data)
+  );
 
   // never swap out the fingerprint this chain placed last in the same bucket
   always_comb begin
@@ -367,40 +386,29 @@ module wt_cuckoo_chain #(
   // A waiting insert ends a drain at its next full bucket, and an insert chain too once it has made
   // a quarter of its moves, so no insert waits out a whole chain. The victim parks and a later drain
   // carries on. An insert chain ignores this with the stash at the drain level, because parked
-  // victims would then only fill the stash faster than the drain turns empty it.
-  assign yield_chain = insert_waiting && (drained || (!drain_due && (steps >= STEP_W'(YIELD_STEPS))));
+  // victims would then only fill the stash faster than the drain turns empty it. A drain turn that
+  // holds back a command parks after a quarter of its moves as well.
+  assign yield_chain = (insert_waiting && (drained || (!drain_due && (steps >= STEP_W'(YIELD_STEPS)))))
+      || (turn_held && (steps >= STEP_W'(YIELD_STEPS)));
 
   always_comb begin
     next_action = DO_SWAP;
     next_group  = swap_group;
     next_slot   = swap_slot;
     if (draining) begin
-      if ((empty_count[0] != '0) || (empty_count[1] != '0)) begin
+      if (room_left != '0) begin
         next_action = DO_PLACE;
-        next_group = (empty_count[1] > empty_count[0])
-            || ((empty_count[1] == empty_count[0]) && drain_index[IW-1]);
-        next_slot = empty_slot[next_group];
+        next_group  = roomier_group;
+        next_slot   = empty_slot[next_group];
       end else if (insert_waiting) begin
         next_action = DO_QUIT;
       end
-    end else if (empty_count[target_group] != '0) begin
+    end else if (room_left[target_group]) begin
       next_action = DO_PLACE;
       next_slot   = empty_slot[target_group];
     end else if ((steps == STEP_W'(CFG.max_relocations)) || yield_chain) begin
       next_action = DO_PARK;
     end
-  end
-
-  // Word written back with one slot changed. It is built at the write from the held words and
-  // the moving fingerprint, none of which change between the decision and the commit.
-  always_comb begin
-    logic [BUCKET_W-1:0] new_bucket;
-    new_bucket = bucket[action_group];
-    for (int unsigned s = 0; s < SLOTS; s++) begin
-      if (SLOT_SEL_W'(s) == action_slot) new_bucket[s*FP_W+:FP_W] = moving_fp;
-    end
-    wr_data = pair[action_group][3] ? {new_bucket, word[action_group][BUCKET_W-1:0]}
-        : {word[action_group][WORD_W-1:BUCKET_W], new_bucket};
   end
 
   always_ff @(posedge clk) begin
@@ -449,13 +457,12 @@ module wt_cuckoo_chain #(
       case (state)
         CH_IDLE: begin
           if (start) begin
-            state <= CH_ISSUE;
+            state <= CH_PAIR;
             draining <= 1'b0;
             drained <= 1'b0;
             steps <= STEP_W'(1'b1);
-            target_group <= start_target[IW-1];
-            pair[start_target[IW-1]] <= start_target;
-            pair[!start_target[IW-1]] <= start_placed_index;
+            target_group <= !start_placed_group;
+            pair[start_placed_group] <= start_placed_index;
             placed_valid <= '0;
             placed_valid[start_placed_group] <= 1'b1;
             placed_index[start_placed_group] <= start_placed_index;
@@ -468,14 +475,15 @@ module wt_cuckoo_chain #(
             drain_pointer <= drain_pick + SEL_W'(1'b1);
             drain_index <= pick_index;
             drain_fp <= pick_fp;
+            target_group <= 1'b1;
+            pair[0] <= pick_index & ~GROUP_BIT;
             steps <= '0;
             placed_valid <= '0;
           end
         end
         CH_PAIR: begin
-          state   <= abort ? CH_IDLE : CH_ISSUE;
-          pair[0] <= drain_base;
-          pair[1] <= drain_alt;
+          state <= abort ? CH_IDLE : CH_ISSUE;
+          pair[target_group] <= pair_alt;
         end
         CH_ISSUE: begin
           if (abort) state <= CH_IDLE;

@@ -34,21 +34,24 @@ module wt_cuckoo_command #(
     output insert_ev_t                                   insert_ev,
     output logic                                         flush_busy,
     output logic                                         flush_done,
-    output logic                                         trusted,
     output logic       [OCCUPANCY_W-1:0]                 occupancy,
     output logic                                         lock,
     output logic                                         waiting,
     output logic                                         insert_waiting,
     input  logic                                         drain_due,
     output logic                                         turn_request,
+    output logic                                         turn_held,
     input  logic                                         drain_begin,
     output logic                                         kill,
     output logic                                         sweep_start,
     input  logic                                         sweep_done,
     output logic                                         stash_clear,
     input  logic                                         chain_busy,
+    output logic       [    INDEX_W-1:0]                 share_index,
+    output logic       [       FP_W-1:0]                 share_fp,
+    input  logic                                         share_busy,
+    input  logic       [    INDEX_W-1:0]                 share_alt,
     output logic                                         chain_start,
-    output logic       [    INDEX_W-1:0]                 chain_target,
     output logic                                         chain_placed_group,
     output logic       [    INDEX_W-1:0]                 chain_placed_index,
     output logic       [ SLOT_SEL_W-1:0]                 chain_placed_slot,
@@ -87,7 +90,6 @@ module wt_cuckoo_command #(
 );
 
   localparam int unsigned IW = CFG.index_w;
-  localparam int unsigned BUCKET_W = wt_synp_pkg::BUCKET_W;
   localparam logic [INDEX_W-1:0] INDEX_MASK = INDEX_W'((1 << IW) - 1);
   localparam logic [INDEX_W-1:0] GROUP_BIT = INDEX_W'(1) << (IW - 1);
   localparam logic [15:0] LFSR_TAPS = 16'hB400;
@@ -127,20 +129,19 @@ module wt_cuckoo_command #(
   logic is_delete;
   logic is_bad;
   logic [INDEX_W-1:0] current_index;
-  logic [INDEX_W-1:0] hash_index;
-  logic [FP_W-1:0] hash_fp;
-  logic [INDEX_W-1:0] hash_alt;
+  logic pair_go;
   logic [GROUPS-1:0][INDEX_W-1:0] pair;
   logic [GROUPS-1:0][WORD_W-1:0] word;
 
   // decision
-  logic [GROUPS-1:0][BUCKET_W-1:0] bucket;
   logic [GROUPS-1:0][SLOTS-1:0][FP_W-1:0] slot;
-  logic [GROUPS-1:0][SLOTS-1:0] slot_empty;
-  logic [GROUPS-1:0][SLOTS-1:0] slot_match;
-  logic [GROUPS-1:0][2:0] empty_count;
+  logic [GROUPS-1:0] room;
   logic [GROUPS-1:0][SLOT_SEL_W-1:0] empty_slot;
+  logic roomier_group;
+  logic [GROUPS-1:0][SLOTS-1:0] slot_match;
   logic [GROUPS-1:0][SLOT_SEL_W-1:0] match_slot;
+  logic [GROUPS-1:0] upper;
+  logic [FP_W-1:0] write_fp;
   logic [ENTRIES-1:0] stash_match;
   logic [SEL_W-1:0] stash_sel;
   logic victim_match;
@@ -156,7 +157,6 @@ module wt_cuckoo_command #(
   logic [SLOT_SEL_W-1:0] action_slot;
   logic [SEL_W-1:0] action_entry;
   logic [FP_W-1:0] action_victim_fp;
-  logic [INDEX_W-1:0] action_target;
 
   logic issue_go;
   logic commit_go;
@@ -170,18 +170,11 @@ module wt_cuckoo_command #(
       || ((is_insert || is_delete) && (current.fp == '0));
   assign current_index = current.index & INDEX_MASK;
 
-  // One hash serves the pair of the command and the target of a displaced fingerprint, because
-  // they are needed in different states.
-  assign hash_index = (state == CMD_DECIDE) ? pair[displace_group] : current_index;
-  assign hash_fp = (state == CMD_DECIDE) ? displaced_fp : current.fp;
-
-  wt_cuckoo_alt #(
-      .CFG(CFG)
-  ) u_alt (
-      .index(hash_index),
-      .fp   (hash_fp),
-      .alt  (hash_alt)
-  );
+  // The pair comes from the first hash of the chain engine, which is ours whenever the chain
+  // is not hashing, so we wait for it at most a cycle at a time.
+  assign share_index = current_index;
+  assign share_fp = current.fp;
+  assign pair_go = (state == CMD_PAIR) && !share_busy;
 
   // bank ports
   for (genvar g = 0; g < GROUPS; g++) begin : g_port
@@ -227,9 +220,10 @@ module wt_cuckoo_command #(
   // drain turn
   // Every command taken owes the stash one drain. While the stash is at its drain level we let
   // the running chain end and one drain run to its end before the next command is taken, so that
-  // back-to-back inserts cannot fill the stash. An insert waiting for the chain is not idle, so
-  // it still gets the next chain.
+  // back-to-back inserts cannot fill the stash. The drain cuts itself short once a command waits
+  // behind it. An insert waiting for the chain is not idle, so it still gets the next chain.
   assign turn_request = (state == CMD_IDLE) && turn_owed && drain_due;
+  assign turn_held = turn_active && cmd_valid;
   assign cmd_ready = (state == CMD_IDLE) && cpl_room && !turn_request && !turn_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -252,26 +246,36 @@ module wt_cuckoo_command #(
   assign new_victim_index = pair[action_group];
   assign new_victim_fp = action_victim_fp;
   assign chain_start = stash_chain_start;
-  assign chain_target = action_target;
   assign chain_placed_group = action_group;
   assign chain_placed_index = pair[action_group];
   assign chain_placed_slot = action_slot;
 
-  // slot view of the two words
+  // slot view of the two words and the word written back
+  for (genvar g = 0; g < GROUPS; g++) begin : g_upper
+    assign upper[g] = pair[g][3];
+  end
+
+  assign write_fp = is_insert ? current.fp : '0;
+
+  wt_cuckoo_bucket u_bucket (
+      .word         (word),
+      .upper        (upper),
+      .tie_group    (current_index[IW-1]),
+      .slot         (slot),
+      .room         (room),
+      .empty_slot   (empty_slot),
+      .roomier_group(roomier_group),
+      .write_group  (action_group),
+      .write_slot   (action_slot),
+      .write_fp     (write_fp),
+      .write_word   (wr_data)
+  );
+
   always_comb begin
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      bucket[g] = pair[g][3] ? word[g][WORD_W-1:BUCKET_W] : word[g][BUCKET_W-1:0];
-      empty_count[g] = '0;
-      empty_slot[g] = '0;
       match_slot[g] = '0;
-      for (int unsigned s = 0; s < SLOTS; s++) begin
-        slot[g][s] = bucket[g][s*FP_W+:FP_W];
-        slot_empty[g][s] = (slot[g][s] == '0);
-        slot_match[g][s] = (slot[g][s] == current.fp);
-        empty_count[g] = empty_count[g] + 3'(slot_empty[g][s]);
-      end
+      for (int unsigned s = 0; s < SLOTS; s++) slot_match[g][s] = (slot[g][s] == current.fp);
       for (int unsigned s = SLOTS; s > 0; s--) begin
-        if (slot_empty[g][s-1]) empty_slot[g] = SLOT_SEL_W'(s - 1);
         if (slot_match[g][s-1]) match_slot[g] = SLOT_SEL_W'(s - 1);
       end
     end
@@ -300,11 +304,10 @@ module wt_cuckoo_command #(
     next_group  = 1'b0;
     next_slot   = '0;
     if (is_insert) begin
-      if ((empty_count[0] != '0) || (empty_count[1] != '0)) begin
+      if (room != '0) begin
         next_action = DO_WRITE;
-        next_group = (empty_count[1] > empty_count[0])
-            || ((empty_count[1] == empty_count[0]) && current_index[IW-1]);
-        next_slot = empty_slot[next_group];
+        next_group  = roomier_group;
+        next_slot   = empty_slot[next_group];
       end else if (stash_full) begin
         next_action = DO_FULL;
       end else if (chain_busy) begin
@@ -331,18 +334,6 @@ module wt_cuckoo_command #(
     end
   end
 
-  // Word written back with one slot changed. It is built from the held words at the write,
-  // which stay put from the decision on.
-  always_comb begin
-    logic [BUCKET_W-1:0] new_bucket;
-    new_bucket = bucket[action_group];
-    for (int unsigned s = 0; s < SLOTS; s++) begin
-      if (SLOT_SEL_W'(s) == action_slot) new_bucket[s*FP_W+:FP_W] = is_insert ? current.fp : '0;
-    end
-    wr_data = pair[action_group][3] ? {new_bucket, word[action_group][BUCKET_W-1:0]}
-        : {word[action_group][WORD_W-1:BUCKET_W], new_bucket};
-  end
-
   always_ff @(posedge clk) begin
     if (state == CMD_DECIDE) begin
       action <= next_action;
@@ -350,16 +341,15 @@ module wt_cuckoo_command #(
       action_slot <= next_slot;
       action_entry <= stash_sel;
       action_victim_fp <= displaced_fp;
-      action_target <= hash_alt;
     end
   end
 
   // command and data registers
   always_ff @(posedge clk) begin
     if (cmd_valid && cmd_ready) current <= cmd;
-    if (state == CMD_PAIR) begin
-      pair[0] <= current_index[IW-1] ? hash_alt : current_index;
-      pair[1] <= current_index[IW-1] ? current_index : hash_alt;
+    if (pair_go) begin
+      pair[0] <= current_index[IW-1] ? share_alt : current_index;
+      pair[1] <= current_index[IW-1] ? current_index : share_alt;
     end
     if (state == CMD_DATA) word <= rd_word;
   end
@@ -369,7 +359,6 @@ module wt_cuckoo_command #(
     if (!rst_n) begin
       state <= CMD_FLUSH;
       reset_flush <= 1'b1;
-      trusted <= 1'b0;
     end else begin
       case (state)
         CMD_FLUSH: if (sweep_start) state <= CMD_SWEEP;
@@ -377,12 +366,12 @@ module wt_cuckoo_command #(
           if (sweep_done) begin
             state <= CMD_IDLE;
             reset_flush <= 1'b0;
-            trusted <= 1'b1;
           end
         end
         CMD_IDLE: if (cmd_valid && cmd_ready) state <= CMD_PAIR;
         CMD_PAIR: begin
-          if (is_bad || (current.opcode == wt_synp_pkg::OP_NOP)) state <= CMD_IDLE;
+          if (!pair_go) state <= CMD_PAIR;
+          else if (is_bad || (current.opcode == wt_synp_pkg::OP_NOP)) state <= CMD_IDLE;
           else if (current.opcode == wt_synp_pkg::OP_FLUSH) state <= CMD_FLUSH;
           else state <= CMD_ISSUE;
         end
@@ -410,7 +399,7 @@ module wt_cuckoo_command #(
     cpl_data.fp = current.fp;
     cpl_data.internal = current.internal;
     cpl_data.status = wt_synp_pkg::STATUS_DONE;
-    if (state == CMD_PAIR) begin
+    if (pair_go) begin
       cpl_push = is_bad || (current.opcode == wt_synp_pkg::OP_NOP);
       if (is_bad) cpl_data.status = wt_synp_pkg::STATUS_BAD_COMMAND;
     end

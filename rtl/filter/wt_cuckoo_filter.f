@@ -1,4 +1,5 @@
 rtl/filter/wt_cuckoo_alt.sv
+rtl/filter/wt_cuckoo_bucket.sv
 rtl/filter/wt_cuckoo_banks.sv
 rtl/filter/wt_cuckoo_lookup.sv
 rtl/filter/wt_cuckoo_stash.sv

@@ -47,8 +47,7 @@ module wt_cuckoo_filter #(
   localparam int unsigned ENTRIES = CFG.stash_entries;
   localparam int unsigned SEL_W = $clog2(ENTRIES);
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
-  localparam int unsigned CPL_DEPTH = 2;
-  localparam int unsigned CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
+  localparam int unsigned CPL_DEPTH = 1;
 
   // banks
   logic [GROUPS-1:0][BANKS-1:0][WORD_W-1:0] bank_rd_data;
@@ -70,6 +69,7 @@ module wt_cuckoo_filter #(
   logic [GROUPS-1:0][BANKS-1:0][WORD_AW-1:0] peek_rd_addr;
   logic [GROUPS-1:0][BANKS-1:0] sweep_wr_valid;
   logic [GROUPS-1:0][BANKS-1:0][WORD_AW-1:0] sweep_wr_addr;
+  logic [WORD_AW-1:0] sweep_addr;
 
   // command engine
   logic [GROUPS-1:0] cmd_rd_valid;
@@ -83,16 +83,15 @@ module wt_cuckoo_filter #(
   logic cpl_push;
   cpl_t cpl_data;
   logic cpl_room;
-  logic [CPL_COUNT_W-1:0] cpl_count;
-  logic cpl_in_ready;
+  var type (cpl.status) cpl_status;
   logic flush_busy;
-  logic trusted;
   logic [OCCUPANCY_W-1:0] occupancy;
   logic lock;
   logic waiting;
   logic insert_waiting;
   logic drain_due;
   logic turn_request;
+  logic turn_held;
   logic drain_begin;
   logic kill;
   logic sweep_start;
@@ -100,7 +99,10 @@ module wt_cuckoo_filter #(
   logic sweep_active;
   logic stash_clear;
   logic chain_start;
-  logic [INDEX_W-1:0] chain_target;
+  logic [INDEX_W-1:0] share_index;
+  logic [FP_W-1:0] share_fp;
+  logic share_busy;
+  logic [INDEX_W-1:0] share_alt;
   logic chain_placed_group;
   logic [INDEX_W-1:0] chain_placed_index;
   logic [SLOT_SEL_W-1:0] chain_placed_slot;
@@ -159,7 +161,7 @@ module wt_cuckoo_filter #(
       .lookup_req  (lookup_req),
       .hit_valid   (hit_valid),
       .hit_rsp     (hit_rsp),
-      .trusted     (trusted),
+      .flushing    (flush_busy),
       .rd_valid    (lookup_rd_valid),
       .rd_bank     (lookup_rd_bank),
       .rd_addr     (lookup_rd_addr),
@@ -191,9 +193,11 @@ module wt_cuckoo_filter #(
 
   assign maint_wr_valid = chain_wr_valid || cmd_wr_valid;
   assign maint_wr_group = chain_wr_valid ? chain_wr_group : cmd_wr_group;
-  assign maint_wr_bank  = chain_wr_valid ? chain_wr_bank : cmd_wr_bank;
-  assign maint_wr_addr  = chain_wr_valid ? chain_wr_addr : cmd_wr_addr;
-  assign maint_wr_data  = chain_wr_valid ? chain_wr_data : cmd_wr_data;
+  assign maint_wr_bank = chain_wr_valid ? chain_wr_bank : cmd_wr_bank;
+  assign maint_wr_addr = chain_wr_valid ? chain_wr_addr : cmd_wr_addr;
+  // Write data is zero while no engine writes, which is what the flush sweep writes.
+  assign maint_wr_data = ({WORD_W{chain_wr_valid}} & chain_wr_data)
+      | ({WORD_W{cmd_wr_valid}} & cmd_wr_data);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,13 +262,13 @@ module wt_cuckoo_filter #(
       .insert_ev         (insert_ev),
       .flush_busy        (flush_busy),
       .flush_done        (flush_done),
-      .trusted           (trusted),
       .occupancy         (occupancy),
       .lock              (lock),
       .waiting           (waiting),
       .insert_waiting    (insert_waiting),
       .drain_due         (drain_due),
       .turn_request      (turn_request),
+      .turn_held         (turn_held),
       .drain_begin       (drain_begin),
       .kill              (kill),
       .sweep_start       (sweep_start),
@@ -272,7 +276,10 @@ module wt_cuckoo_filter #(
       .stash_clear       (stash_clear),
       .chain_busy        (chain_busy),
       .chain_start       (chain_start),
-      .chain_target      (chain_target),
+      .share_index       (share_index),
+      .share_fp          (share_fp),
+      .share_busy        (share_busy),
+      .share_alt         (share_alt),
       .chain_placed_group(chain_placed_group),
       .chain_placed_index(chain_placed_index),
       .chain_placed_slot (chain_placed_slot),
@@ -320,8 +327,8 @@ module wt_cuckoo_filter #(
       .waiting           (waiting),
       .insert_waiting    (insert_waiting),
       .turn_request      (turn_request),
+      .turn_held         (turn_held),
       .start             (chain_start),
-      .start_target      (chain_target),
       .start_placed_group(chain_placed_group),
       .start_placed_index(chain_placed_index),
       .start_placed_slot (chain_placed_slot),
@@ -365,7 +372,11 @@ module wt_cuckoo_filter #(
       .drain_place       (chain_drain_place),
       .drain_start       (chain_drain_start),
       .drain_sel         (chain_drain_sel),
-      .busy              (chain_busy)
+      .busy              (chain_busy),
+      .share_index       (share_index),
+      .share_fp          (share_fp),
+      .share_busy        (share_busy),
+      .share_alt         (share_alt)
   );
 
   wt_cuckoo_scoreboard #(
@@ -415,33 +426,42 @@ module wt_cuckoo_filter #(
   wt_cuckoo_sweep #(
       .CFG(CFG)
   ) u_sweep (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (sweep_start),
-      .lookup_busy(lookup_busy),
-      .wr_valid   (sweep_wr_valid),
-      .wr_addr    (sweep_wr_addr),
-      .active     (sweep_active),
-      .done       (sweep_done)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (sweep_start),
+      .wr_addr(sweep_addr),
+      .active (sweep_active),
+      .done   (sweep_done)
   );
+
+  always_comb begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        sweep_wr_valid[g][b] = sweep_active;
+        sweep_wr_addr[g][b]  = sweep_addr;
+      end
+    end
+  end
 
   // completions
-  wt_fifo #(
-      .T    (cpl_t),
-      .DEPTH(CPL_DEPTH)
-  ) u_cpl_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cpl_push),
-      .in_ready (cpl_in_ready),
-      .in_data  (cpl_data),
-      .out_valid(cpl_valid),
-      .out_ready(cpl_ready),
-      .out_data (cpl),
-      .count    (cpl_count)
-  );
+  // A completion echoes the command register of the engine, which holds until the next command
+  // is taken, so we keep only its status and take no command while a completion waits.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cpl_valid <= 1'b0;
+    else if (cpl_push) cpl_valid <= 1'b1;
+    else if (cpl_ready) cpl_valid <= 1'b0;
+  end
 
-  assign cpl_room  = (cpl_count < CPL_COUNT_W'(CPL_DEPTH));
+  always_ff @(posedge clk) begin
+    if (cpl_push) cpl_status <= cpl_data.status;
+  end
+
+  always_comb begin
+    cpl = cpl_data;
+    cpl.status = cpl_status;
+  end
+
+  assign cpl_room  = !cpl_valid;
   assign drain_due = (stash_count >= COUNT_W'(CFG.stash_drain_level));
 
   // status and counter events
@@ -477,7 +497,7 @@ module wt_cuckoo_filter #(
   logic order_valid;
   logic order_ready;
   logic [ORDER_W-1:0] order_head;
-  logic [2:0] order_count;
+  logic [1:0] order_count;
 
   wt_fifo #(
       .T    (logic [ORDER_W-1:0]),
@@ -499,7 +519,7 @@ module wt_cuckoo_filter #(
       cpl_valid && cpl_ready |-> order_valid && (order_head == {cpl.opcode, cpl.tag}));
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && cmd_ready |-> order_ready && (order_count <= 3'(CPL_DEPTH + 1)));
+      cmd_valid && cmd_ready |-> order_ready && (order_count <= 2'(CPL_DEPTH)));
 `endif
 
   // handshakes and shared state
@@ -509,7 +529,7 @@ module wt_cuckoo_filter #(
       cpl
   ));
   a_cpl_room :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_push |-> cpl_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_push |-> !cpl_valid);
   a_one_chain :
   assert property (@(posedge clk) disable iff (!rst_n) victim_valid |-> chain_busy || $past(
       chain_start
@@ -522,6 +542,7 @@ module wt_cuckoo_filter #(
   assert property (@(posedge clk) disable iff (!rst_n) (chain_rd_valid & cmd_rd_valid) == '0);
   a_sweep_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_active |-> !maint_wr_valid && (maint_rd_valid == '0) && !chain_busy);
+      sweep_active |-> !maint_wr_valid && (maint_rd_valid == '0) && !chain_busy
+      && (lookup_rd_valid == '0));
 
 endmodule
