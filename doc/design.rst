@@ -92,28 +92,58 @@ engine (``wt_cuckoo_command``), which reads only banks the lookup leaves
 free and writes whole words back. The relocation chain
 (``wt_cuckoo_chain``) runs beside it with its own victim register and a
 stash reservation, and a scoreboard (``wt_cuckoo_scoreboard``) keeps the two
-off each other's words. A plain random walk turned out too weak near 95%
-load, because an insert puts each fingerprint in the emptier of its two
-buckets, so a stored fingerprint's other bucket has room only about 4% of
-the time. The chain therefore hashes the four residents as their word
-arrives and, in the next cycle, peeks at their other buckets in banks that
-nobody else uses that cycle, then evicts a resident whose other bucket has
-room. The peeks take no scoreboard entry and only steer the choice. An
-unstalled step takes 4 cycles. The flush sweep (``wt_cuckoo_sweep``) clears all
-banks in parallel, word by word, yielding to lookups.
+off each other's words. Both engines hold the two words they read and
+decode them through one module, ``wt_cuckoo_bucket``, which gives the slots,
+the free slots, the bucket with more room and the word to write back with
+one slot replaced. At most one engine writes in a cycle and the idle one
+drives zeros, so the bank write data is an OR of the two.
+
+A plain random walk turned out too weak near 95% load, because an insert
+puts each fingerprint in the emptier of its two buckets, so a stored
+fingerprint's other bucket has room only about 4% of the time. The chain
+therefore hashes the four residents as their word arrives and, in the next
+cycle, peeks at their other buckets in banks that nobody else uses that
+cycle, then evicts a resident whose other bucket has room. The peeks take
+no scoreboard entry and only steer the choice. An unstalled step takes 4
+cycles.
+
+The hash of the alternate bucket (``wt_cuckoo_alt``) is the largest piece
+of logic in the filter, and there are five of them: one in the lookup and
+four in the chain. The multiply by 0x9E3779B1 is written as eleven signed
+digits, the negative ones as inverted fingerprints plus one constant row, so
+a carry-save tree takes twelve rows to two. The last add is a ripple carry
+because the flow maps a plus operator to a prefix adder several times as
+large, and the ripple still fits the cycle. The command engine has no hash
+of its own. It borrows the chain's first hash, which is free except in the
+cycle a chain computes its pair and the cycle a bank word arrives, so a
+command waits at most a cycle for it. A new chain computes the other bucket
+of its first victim itself, one cycle after the insert hands it over.
+
+A flush owns the banks. The sweep (``wt_cuckoo_sweep``) clears the same word
+of all 16 banks every cycle, 2,048 cycles in all, and the lookup skips its
+bank reads and answers a miss from the flush's first cycle until it
+completes. A per-bank sweep that yielded to lookups cost a counter per bank
+and a lookup gains nothing from reading buckets that are about to be
+cleared.
+
+A completion is the command register of the engine with a status, and the
+register does not change until the next command is taken. We therefore keep
+only the status and take the next command once the completion has left,
+which costs one cycle a command when ``cpl_ready`` is high.
 
 Drains used to run only when no command was waiting, so a back-to-back
 stream of inserts never gave the stash a chance. Near 95% load every insert
 that needed a chain parked a victim, the stash filled up and inserts
-started to fail. The command engine now
-keeps a turn flag that every accepted command sets. While the flag is set,
-the engine is idle and the stash is at its drain level, it holds
-``cmd_ready`` low and asks the chain engine for a drain, which starts as
-soon as the running chain ends. The flag clears when that drain starts, and
-``cmd_ready`` stays low until it ends. An insert waiting for the chain is
-not idle, so it still gets the next chain, and a drain never has to yield
-to it. With this rule a back-to-back fill to 95% keeps the stash at 8 or 9
-entries and fails no insert, and the fill takes about 2% longer.
+started to fail. The command engine now keeps a turn flag that every
+accepted command sets. While the flag is set, the engine is idle and the
+stash is at its drain level, it holds ``cmd_ready`` low and asks the chain
+engine for a drain, which starts as soon as the running chain ends. The
+flag clears when that drain starts, and ``cmd_ready`` stays low until it
+ends. Once a command waits behind it, the drain parks after a quarter of
+its moves, like an insert chain that holds up another insert, so the hold
+stays short at the specified command rate. An insert waiting for the chain
+is not idle, so it still gets the next chain. With this rule a back-to-back
+fill to 95% keeps the stash at 10 entries or fewer and fails no insert.
 
 Verdict and delay line
 ~~~~~~~~~~~~~~~~~~~~~~

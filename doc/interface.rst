@@ -702,21 +702,22 @@ waits for it: a drain at its next full bucket, and an insert's chain after 8
 moves while the stash holds fewer than 8 entries.
 
 A drain is a chain that starts from a stash entry and moves it back into
-the buckets. It takes the entry out of the stash with its first move and
-parks it again if it ends without a free slot, so ``STASH_COUNT`` is one
-lower while a drain runs. Drains start only while the filter has no command
-in progress. One starts whenever no command is waiting. In addition, every
-command taken owes the stash one drain. When the filter is ready for its
-next command and the stash holds 8 or more entries (the drain level), it
-lets the running chain end, runs one drain to its end and only then takes
-the next command, whether or not that drain found a free slot. A command
-therefore waits for at most two chains before it starts. For example,
-back-to-back inserts near 95% occupancy alternate with drains once the stash
-holds 8 entries, so the stash stays close to 8 instead of filling up under
-the inserts' own parked victims. The command FIFO (16 entries) behind
-``cmd_tready`` is in the host command unit and fills while drains hold
-commands back, and ``cmd_tready`` is low while it is full. The filter behind
-it takes one command at a time.
+the buckets. It takes the entry out of the stash with its first move and,
+if it ends without a free slot, parks the fingerprint it then carries in
+that entry, so ``STASH_COUNT`` is one lower while a drain runs. Drains start
+only while the filter has no command in progress. One starts whenever no
+command is waiting. In addition, every command taken owes the stash one
+drain. When the filter is ready for its next command and the stash holds 8
+or more entries (the drain level), it lets the running chain end, runs one
+drain to its end and only then takes the next command, whether or not that
+drain found a free slot. While a command waits for it, such a drain makes
+at most 8 moves and then parks, so a command waits for at most one chain
+and 8 drain moves before it starts. For example, back-to-back inserts near 95%
+occupancy alternate with drains once the stash holds 8 entries, so the
+stash stays close to 8 instead of filling up under the inserts' own parked
+victims. The command FIFO (16 entries) behind ``cmd_tready`` is in the host
+command unit and fills while drains hold commands back, and ``cmd_tready``
+is low while it is full. The filter behind it takes one command at a time.
 
 After reset the filter runs a flush, during which lookups miss and commands
 wait in the command FIFO. ``STATUS.FLUSH_BUSY`` shows it.
@@ -1018,8 +1019,10 @@ Where requests meet
        a lookup samples stash and victim register in the cycle of its bank
        reads.
    * - Lookup and flush
-     - Each bucket is seen before or after it is cleared until the flush
-       completes. After the completion every lookup misses.
+     - While a flush runs, from the cycle the filter starts it until its
+       completion, lookups do not read the banks and every lookup misses.
+       A lookup before that sees the filter as it was, and after the
+       completion every lookup misses until a later insert.
    * - Segment at its verdict and the insert of its flow
      - A segment that missed the filter still finds the pending entry,
        because the entry outlives the insert's write by 32 cycles.

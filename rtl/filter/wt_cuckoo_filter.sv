@@ -1,7 +1,8 @@
 // Cuckoo filter of verified connections.
-// Lookups read one bank in each group every cycle and always win the bank. We run commands in
-// order in one engine and relocation chains and stash drains in another, both squeezed into the
-// banks the lookups leave free, with a small scoreboard keeping them off each other's words.
+// Lookups read one bank in each group every cycle and win the bank, except while a flush sweeps
+// every bank and they miss. We run commands in order in one engine and relocation chains and stash
+// drains in another, both squeezed into the banks the lookups leave free, with a small scoreboard
+// keeping them off each other's words.
 module wt_cuckoo_filter #(
     parameter wt_synp_pkg::wt_synp_cfg_t CFG = wt_synp_pkg::WT_CFG_FULL,
     parameter type lookup_req_t = wt_synp_pkg::wt_lookup_req_t,
