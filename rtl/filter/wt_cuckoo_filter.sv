@@ -1,8 +1,7 @@
 // Cuckoo filter of verified connections.
-// Lookups read one bank in each group every cycle and win the bank, except while a flush sweeps
-// every bank and they miss. We run commands in order in one engine and relocation chains and stash
-// drains in another, both squeezed into the banks the lookups leave free, with a small scoreboard
-// keeping them off each other's words.
+// Lookups read one bank in each group every cycle and always win the bank. We run commands in
+// order in one engine and relocation chains and stash drains in another, both squeezed into the
+// banks the lookups leave free, with a small scoreboard keeping them off each other's words.
 module wt_cuckoo_filter #(
     parameter wt_synp_pkg::wt_synp_cfg_t CFG = wt_synp_pkg::WT_CFG_FULL,
     parameter type lookup_req_t = wt_synp_pkg::wt_lookup_req_t,
@@ -70,7 +69,7 @@ module wt_cuckoo_filter #(
   logic [GROUPS-1:0][BANKS-1:0][WORD_AW-1:0] peek_rd_addr;
   logic [GROUPS-1:0][BANKS-1:0] sweep_wr_valid;
   logic [GROUPS-1:0][BANKS-1:0][WORD_AW-1:0] sweep_wr_addr;
-  logic [WORD_AW-1:0] sweep_addr;
+  logic lookup_trusted;
 
   // command engine
   logic [GROUPS-1:0] cmd_rd_valid;
@@ -162,7 +161,7 @@ module wt_cuckoo_filter #(
       .lookup_req  (lookup_req),
       .hit_valid   (hit_valid),
       .hit_rsp     (hit_rsp),
-      .flushing    (flush_busy),
+      .trusted     (lookup_trusted),
       .rd_valid    (lookup_rd_valid),
       .rd_bank     (lookup_rd_bank),
       .rd_addr     (lookup_rd_addr),
@@ -427,22 +426,18 @@ module wt_cuckoo_filter #(
   wt_cuckoo_sweep #(
       .CFG(CFG)
   ) u_sweep (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  (sweep_start),
-      .wr_addr(sweep_addr),
-      .active (sweep_active),
-      .done   (sweep_done)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (sweep_start),
+      .lookup_busy(lookup_busy),
+      .wr_valid   (sweep_wr_valid),
+      .wr_addr    (sweep_wr_addr),
+      .active     (sweep_active),
+      .done       (sweep_done)
   );
 
-  always_comb begin
-    for (int unsigned g = 0; g < GROUPS; g++) begin
-      for (int unsigned b = 0; b < BANKS; b++) begin
-        sweep_wr_valid[g][b] = sweep_active;
-        sweep_wr_addr[g][b]  = sweep_addr;
-      end
-    end
-  end
+  // Every flow is on its way out while a flush runs, so lookups report a miss until it completes.
+  assign lookup_trusted = !flush_busy;
 
   // completions
   // A completion echoes the command register of the engine, which holds until the next command
@@ -544,6 +539,6 @@ module wt_cuckoo_filter #(
   a_sweep_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_active |-> !maint_wr_valid && (maint_rd_valid == '0) && !chain_busy
-      && (lookup_rd_valid == '0));
+);
 
 endmodule

@@ -23,7 +23,7 @@ module wt_cuckoo_lookup #(
     input  lookup_req_t                                           lookup_req,
     output logic                                                  hit_valid,
     output lookup_rsp_t                                           hit_rsp,
-    input  logic                                                  flushing,
+    input  logic                                                  trusted,
     output logic        [ GROUPS-1:0]                             rd_valid,
     output logic        [ GROUPS-1:0][BANK_SEL_W-1:0]             rd_bank,
     output logic        [ GROUPS-1:0][   WORD_AW-1:0]             rd_addr,
@@ -115,14 +115,14 @@ module wt_cuckoo_lookup #(
 
   // A lookup equal to the one just before it skips its bank reads and takes that answer, whose
   // sample point still follows its own request. A single flow at line rate then holds its two
-  // banks only every other cycle, and maintenance gets through. The group 1
+  // banks only every other cycle, and maintenance and the flush sweep get through. The group 1
   // bucket follows from the group 0 bucket and the fingerprint, so we compare only those two.
   assign read_repeat = read_valid && last_read && (read_pair[0] == last_pair)
       && (read_fp == last_fp);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) last_read <= 1'b0;
-    else last_read <= read_valid && !read_repeat && !flushing;
+    else last_read <= read_valid && !read_repeat;
   end
 
   always_ff @(posedge clk) begin
@@ -131,7 +131,7 @@ module wt_cuckoo_lookup #(
   end
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_read
-    assign rd_valid[g] = read_valid && !read_repeat && !flushing;
+    assign rd_valid[g] = read_valid && !read_repeat;
     assign rd_bank[g]  = read_pair[g][BANK_SEL_W-1:0];
     assign rd_addr[g]  = WORD_AW'(read_pair[g] >> 4);
   end
@@ -153,11 +153,10 @@ module wt_cuckoo_lookup #(
     else word_valid <= read_valid;
   end
 
-  // A flush, the one after reset included, owns every bank while it sweeps, so lookups skip their
-  // reads and miss until it completes. Every flow is on its way out then, so a miss is right.
+  // Hits stay masked while a flush runs. The banks hold garbage until the reset flush has swept them.
   always_ff @(posedge clk) begin
     word_repeat <= read_repeat;
-    word_trusted <= !flushing && (read_fp != '0);
+    word_trusted <= trusted && (read_fp != '0);
     word_side_hit <= (stash_match != '0) || victim_match;
     word_fp <= read_fp;
     for (int unsigned g = 0; g < GROUPS; g++) begin
