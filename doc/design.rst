@@ -119,12 +119,12 @@ cycle a chain computes its pair and the cycle a bank word arrives, so a
 command waits at most a cycle for it. A new chain computes the other bucket
 of its first victim itself, one cycle after the insert hands it over.
 
-A flush owns the banks. The sweep (``wt_cuckoo_sweep``) clears the same word
-of all 16 banks every cycle, 2,048 cycles in all, and the lookup skips its
-bank reads and answers a miss from the flush's first cycle until it
-completes. A per-bank sweep that yielded to lookups cost a counter per bank
-and a lookup gains nothing from reading buckets that are about to be
-cleared.
+The flush sweep (``wt_cuckoo_sweep``) clears all banks in parallel, word by
+word, yielding to lookups, and every lookup reports a miss while a flush
+runs. A sweep that took every bank each cycle and let the lookups skip
+their reads would have saved about a thousand cells of per-bank counters,
+but it made the bounded proof of lookup contents run out of time at depth
+12, so we kept the per-bank sweep.
 
 A completion is the command register of the engine with a status, and the
 register does not change until the next command is taken. We therefore keep
@@ -143,7 +143,8 @@ ends. Once a command waits behind it, the drain parks after a quarter of
 its moves, like an insert chain that holds up another insert, so the hold
 stays short at the specified command rate. An insert waiting for the chain
 is not idle, so it still gets the next chain. With this rule a back-to-back
-fill to 95% keeps the stash at 10 entries or fewer and fails no insert.
+fill to 95% keeps the stash at 10 entries or fewer and fails no insert
+(``filter_full_burst``, and ``top_measure_fill_fp`` at the top level).
 
 Verdict and delay line
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -1020,9 +1020,9 @@ Where requests meet
        reads.
    * - Lookup and flush
      - While a flush runs, from the cycle the filter starts it until its
-       completion, lookups do not read the banks and every lookup misses.
-       A lookup before that sees the filter as it was, and after the
-       completion every lookup misses until a later insert.
+       completion, every lookup misses. A lookup before that sees the
+       filter as it was, and after the completion every lookup misses until
+       a later insert.
    * - Segment at its verdict and the insert of its flow
      - A segment that missed the filter still finds the pending entry,
        because the entry outlives the insert's write by 32 cycles.

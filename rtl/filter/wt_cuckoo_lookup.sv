@@ -153,7 +153,8 @@ module wt_cuckoo_lookup #(
     else word_valid <= read_valid;
   end
 
-  // Hits stay masked while a flush runs. The banks hold garbage until the reset flush has swept them.
+  // Hits stay masked while a flush runs, because the banks hold garbage until the reset flush
+  // has swept them and every flow is on its way out during any other flush.
   always_ff @(posedge clk) begin
     word_repeat <= read_repeat;
     word_trusted <= trusted && (read_fp != '0);
