@@ -188,3 +188,97 @@ Second review
      - The pending entry is cleared 32 cycles after the insert's write,
        longer than the 20 cycles from filter read to verdict.
      - ``top_insert_race``
+
+Review of the register and IPv6 changes
+---------------------------------------
+
+The area rework of the register unit and the IPv6 extension-header walk
+changed the specification, and the changed sections were reviewed against
+the requirements and the budgets before the RTL changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A SYN split across fragments passed in proxy mode: an IPv4 first
+       fragment carrying only 8 bytes of TCP had no flags to read, and the
+       later fragment holding them was never a possible SYN. The same held
+       for IPv6 and for overlapping fragments at offset 1.
+     - high
+     - A first fragment with fewer than 20 bytes of TCP, a TCP fragment at
+       offset 1, and an IPv6 later fragment whose next header is an
+       extension header are possible SYNs.
+     - ``top_cases`` and ``top_ip6_ext`` (listed as known issues until the
+       parser rule lands), and the no-SYN-to-host check of every test.
+   * - R2
+     - A SYN with AH, so with unknown ports, matched a lower-index entry of
+       the same address in mode off and passed, while the service's own
+       entry was engaged.
+     - high
+     - With unknown ports the lowest engaged address match wins.
+     - ``top_ip6_ext`` (unknown-port round) and ``ctrl_unit``.
+   * - R3
+     - SYNs carrying one IPv4 option word were exceptions, which the meters
+       did not count, so a threshold entry never engaged on such a flood.
+     - high
+     - Meters also count exceptions that are possibly a SYN.
+     - ``ctrl_unit`` (the request's count bit), ``top_threshold``.
+   * - R4
+     - An engaged entry "engaged again" in every window of a flood, so its
+       grace period restarted and never ended.
+     - high
+     - Only an idle entry engages, and grace starts on that change.
+     - ``top_grace_windows`` and ``ctrl_unit``.
+   * - R5
+     - Meter state followed the index, not the service: an always-proxy
+       entry opened grace periods from stale thresholds, and a reused index
+       inherited an engaged meter.
+     - medium
+     - Only threshold entries engage. A commit clears the index's meter
+       unless it sets ``KEEP_METER``.
+     - ``top_commit_engaged`` and ``ctrl_unit``.
+   * - R6
+     - With ``GRACE_WINDOWS`` at its reset value of 0, handshakes the
+       host's stack had in flight when an entry engaged were dropped.
+     - medium
+     - None in the RTL. A nonzero default would forward spoofed ACKs that
+       the host agent never asked for, so the specification tells the host
+       agent to set the grace period and keeps 0 after reset.
+     - ``top_registers`` checks the reset value, ``top_threshold_grace``
+       the grace period.
+   * - R7
+     - An IPv6 walk whose next-header byte lay past byte 127 was undecided,
+       and a later fragment followed by an extension header met two
+       conflicting rules.
+     - medium
+     - The walk fails when any byte it must read lies past byte 127, and
+       stops at a later fragment.
+     - ``top_ip6_ext``.
+   * - R8
+     - With ``RATE_LOW`` at or above ``RATE_HIGH`` an entry could engage
+       and disengage in one cycle, and a ``RATE_WINDOW`` rewrite had no
+       window-end meaning.
+     - low
+     - The entry ends that cycle idle with no grace, and a ``RATE_WINDOW``
+       write acts as a window end.
+     - ``ctrl_unit``.
+   * - R9
+     - A SYN that found the builder queue full and also had a bad checksum
+       matched two counters, which broke frame conservation.
+     - low
+     - It counts in ``SYNACK_TX_DROP`` only.
+     - Frame conservation at the end of every top-level test.
+   * - R10
+     - ``POLICY_COMMIT`` with byte 0 above 16 but bits 4:0 below 17 had two
+       readings, and monitor mode claimed no state change while its meter
+       counted.
+     - low
+     - The whole byte is the index, refused above 16. Monitor changes only
+       the meter.
+     - ``top_registers`` and ``ctrl_unit``.
