@@ -174,8 +174,7 @@ def test_command(name):
     return None
 
 
-def run_row(row, work, make_jobs):
-    root = os.path.join(work, row["id"])
+def copy_tree(root):
     shutil.rmtree(root, ignore_errors=True)
     os.makedirs(root)
     for item in ["rtl", "dv", "sw", "scripts", "formal", "Makefile"]:
@@ -185,6 +184,31 @@ def run_row(row, work, make_jobs):
             shutil.copy(item, root)
     os.makedirs(os.path.join(root, "build"))
     os.symlink(os.path.abspath("build/venv"), os.path.join(root, "build", "venv"))
+
+
+def binaries(rows):
+    names = set()
+    for row in rows:
+        command = test_command(row["test"])
+        if command:
+            names.add(command[1] if command[0].endswith(".sh") else command[0])
+    return sorted(names)
+
+
+def warm(rows, work, make_jobs):
+    """Build every binary the rows need once from an unchanged copy, to fill the compiler cache."""
+    root = os.path.join(work, "unchanged")
+    copy_tree(root)
+    for binary in binaries(rows):
+        result = subprocess.run(["make", "-C", root, "BUILD=build", "JOBS=%d" % make_jobs, binary],
+                                capture_output=True, text=True)
+        if result.returncode != 0:
+            sys.exit("FAIL: the unchanged copy does not build %s" % binary)
+
+
+def run_row(row, work, make_jobs):
+    root = os.path.join(work, row["id"])
+    copy_tree(root)
     path = os.path.join(root, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -238,6 +262,7 @@ def run(args):
                     ident, _, reason = line.strip().partition(" ")
                     waived[ident] = reason
     survivors = 0
+    warm(rows, args.work, os.cpu_count() or 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         states = list(pool.map(lambda row: run_row(row, args.work, args.jobs), rows))
     for row, state in zip(rows, states):
