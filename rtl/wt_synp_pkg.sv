@@ -362,25 +362,10 @@ package wt_synp_pkg;
     logic drop_malformed;
     logic drop_syn_flags;
     logic drop_no_cookie;
-    logic ip_csum_error;
-    logic tcp_csum_error;
-    logic mac_error;
-    logic cookie_valid;
-    logic cookie_invalid;
-    logic filter_hit;
-    logic monitor_would_answer;
-    logic monitor_would_drop;
   } wt_verdict_events_t;
 
   typedef struct packed {
-    logic fwd_pass;
-    logic fwd_exception;
-    logic fwd_hit;
-    logic fwd_pending;
-    logic fwd_tagged;
-    logic fwd_grace;
-    logic fwd_monitor;
-    logic host_cut;
+    logic fwd_frame;
     logic host_drop;
   } wt_host_events_t;
 

@@ -179,15 +179,18 @@ module wt_synp_top
       .out_digest(digest)
   );
 
-  // policy request, SYNs counted by the rate meters
+  // policy request, the rate meters count plain SYNs and exceptions that may be one
+  logic plain_syn;
+
+  assign plain_syn = hdr.is_tcp && hdr.tcp_flags[TCP_SYN] && !hdr.tcp_flags[TCP_ACK] &&
+      !hdr.tcp_flags[TCP_RST] && !hdr.tcp_flags[TCP_FIN];
+
   assign policy_req = '{
           ip6: hdr.ip6,
           dst_addr: hdr.dst_addr,
           port_valid: hdr.ports_valid,
           dst_port: hdr.dst_port,
-          count_syn:
-          hdr.is_tcp && hdr.tcp_flags[TCP_SYN] && !hdr.tcp_flags[TCP_ACK] &&
-          !hdr.tcp_flags[TCP_RST] && !hdr.tcp_flags[TCP_FIN]
+          count_syn: plain_syn || hdr.possible_syn
       };
 
   // verdict and delay line
@@ -344,6 +347,10 @@ module wt_synp_top
     synack_events.synack_sent = synack_sent;
   end
 
+  // filter results reach the host agent as completions and are not counted again
+  logic unused_filter_events;
+  assign unused_filter_events = ^filter_events;
+
   // registers, epoch, policy, rate meters and counters
   wt_ctrl #(
       .CFG(CFG)
@@ -379,7 +386,6 @@ module wt_synp_top
       .verdict_events  (verdict_events),
       .host_events     (host_events),
       .synack_events   (synack_events),
-      .filter_events   (filter_events),
       .filter_status   (filter_status)
   );
 

@@ -1,10 +1,10 @@
 // Epoch, policy, rate meter and register unit
 //
 // The AXI4-Lite front end feeds the register file, which holds the settings,
-// the staged and active policy tables and the flow key. The epoch block
-// versions the cookie key and MSS table, the policy match answers one request
-// a cycle with its rate meters, and the counters count the event pulses of
-// the other units.
+// the policy staging entry and the flow key. The epoch block versions the
+// cookie key and MSS table, the policy match keeps the active table and
+// answers one request a cycle with its rate meters, and the counters count
+// the event pulses of the other units.
 module wt_ctrl #(
     // No size of this unit depends on the configuration, but the unit takes it like every other.
     /* verilator lint_off UNUSEDPARAM */
@@ -18,7 +18,6 @@ module wt_ctrl #(
     parameter type verdict_events_t = wt_synp_pkg::wt_verdict_events_t,
     parameter type host_events_t = wt_synp_pkg::wt_host_events_t,
     parameter type synack_events_t = wt_synp_pkg::wt_synack_events_t,
-    parameter type filter_events_t = wt_synp_pkg::wt_filter_events_t,
     parameter type filter_status_t = wt_synp_pkg::wt_filter_status_t
 ) (
     input  logic                   clk,
@@ -52,7 +51,6 @@ module wt_ctrl #(
     input  verdict_events_t        verdict_events,
     input  host_events_t           host_events,
     input  synack_events_t         synack_events,
-    input  filter_events_t         filter_events,
     input  filter_status_t         filter_status
 );
 
@@ -126,8 +124,10 @@ module wt_ctrl #(
   logic length_restart;
   logic [TIMER_W-1:0] rate_window;
   logic window_restart;
-  logic [TIMER_W-1:0] grace_cycles;
-  wt_policy_table_t policy_table;
+  logic [GRACE_W-1:0] grace_windows;
+  logic policy_commit_valid;
+  wt_policy_commit_t policy_commit;
+  logic policy_can_proxy;
   logic [COUNTER_IDX_W-1:0] counter_index;
   logic counter_capture;
   logic [DATA_W-1:0] counter_low;
@@ -138,44 +138,46 @@ module wt_ctrl #(
       .rt_cfg_t       (rt_cfg_t),
       .filter_status_t(filter_status_t)
   ) u_regs (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .wr_valid         (wr_valid),
-      .wr_ready         (wr_ready),
-      .wr_addr          (wr_addr),
-      .wr_data          (wr_data),
-      .wr_strb          (wr_strb),
-      .wr_error         (wr_error),
-      .rd_valid         (rd_valid),
-      .rd_ready         (rd_ready),
-      .rd_addr          (rd_addr),
-      .rd_data          (rd_data),
-      .rd_error         (rd_error),
-      .epoch            (epoch),
-      .timestamp        (timestamp),
-      .key_armed        (key_armed),
-      .mss_armed        (mss_armed),
-      .cookie_key_shadow(cookie_key_shadow),
-      .mss_shadow       (mss_shadow),
-      .key_commit       (key_commit),
-      .mss_commit       (mss_commit),
-      .epoch_prescale   (epoch_prescale),
-      .prescale_restart (prescale_restart),
-      .epoch_length     (epoch_length),
-      .length_restart   (length_restart),
-      .rate_window      (rate_window),
-      .window_restart   (window_restart),
-      .grace_cycles     (grace_cycles),
-      .policy_table     (policy_table),
-      .synack_cfg       (synack_cfg),
-      .rt_cfg           (rt_cfg),
-      .flush_req_valid  (flush_req_valid),
-      .flush_req_ready  (flush_req_ready),
-      .filter_status    (filter_status),
-      .counter_index    (counter_index),
-      .counter_capture  (counter_capture),
-      .counter_low      (counter_low),
-      .counter_high     (counter_high)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wr_valid           (wr_valid),
+      .wr_ready           (wr_ready),
+      .wr_addr            (wr_addr),
+      .wr_data            (wr_data),
+      .wr_strb            (wr_strb),
+      .wr_error           (wr_error),
+      .rd_valid           (rd_valid),
+      .rd_ready           (rd_ready),
+      .rd_addr            (rd_addr),
+      .rd_data            (rd_data),
+      .rd_error           (rd_error),
+      .epoch              (epoch),
+      .timestamp          (timestamp),
+      .key_armed          (key_armed),
+      .mss_armed          (mss_armed),
+      .cookie_key_shadow  (cookie_key_shadow),
+      .mss_shadow         (mss_shadow),
+      .key_commit         (key_commit),
+      .mss_commit         (mss_commit),
+      .epoch_prescale     (epoch_prescale),
+      .prescale_restart   (prescale_restart),
+      .epoch_length       (epoch_length),
+      .length_restart     (length_restart),
+      .rate_window        (rate_window),
+      .window_restart     (window_restart),
+      .grace_windows      (grace_windows),
+      .policy_commit_valid(policy_commit_valid),
+      .policy_commit      (policy_commit),
+      .policy_can_proxy   (policy_can_proxy),
+      .synack_cfg         (synack_cfg),
+      .rt_cfg             (rt_cfg),
+      .flush_req_valid    (flush_req_valid),
+      .flush_req_ready    (flush_req_ready),
+      .filter_status      (filter_status),
+      .counter_index      (counter_index),
+      .counter_capture    (counter_capture),
+      .counter_low        (counter_low),
+      .counter_high       (counter_high)
   );
 
   // epoch and key versions
@@ -204,16 +206,18 @@ module wt_ctrl #(
       .policy_req_t(policy_req_t),
       .policy_rsp_t(policy_rsp_t)
   ) u_policy_match (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .policy_req_valid(policy_req_valid),
-      .policy_req      (policy_req),
-      .policy_rsp_valid(policy_rsp_valid),
-      .policy_rsp      (policy_rsp),
-      .policy_table    (policy_table),
-      .rate_window     (rate_window),
-      .window_restart  (window_restart),
-      .grace_cycles    (grace_cycles)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .policy_req_valid   (policy_req_valid),
+      .policy_req         (policy_req),
+      .policy_rsp_valid   (policy_rsp_valid),
+      .policy_rsp         (policy_rsp),
+      .policy_commit_valid(policy_commit_valid),
+      .policy_commit      (policy_commit),
+      .policy_can_proxy   (policy_can_proxy),
+      .rate_window        (rate_window),
+      .window_restart     (window_restart),
+      .grace_windows      (grace_windows)
   );
 
   // counter events in map order
@@ -222,34 +226,15 @@ module wt_ctrl #(
   always_comb begin
     events = '0;
     events[CNT_RX_FRAMES] = verdict_events.rx_frame;
-    events[CNT_FWD_PASS] = host_events.fwd_pass;
-    events[CNT_FWD_EXCEPTION] = host_events.fwd_exception;
-    events[CNT_FWD_HIT] = host_events.fwd_hit;
-    events[CNT_FWD_PENDING] = host_events.fwd_pending;
-    events[CNT_FWD_TAGGED] = host_events.fwd_tagged;
-    events[CNT_FWD_GRACE] = host_events.fwd_grace;
-    events[CNT_FWD_MONITOR] = host_events.fwd_monitor;
+    events[CNT_FWD_FRAMES] = host_events.fwd_frame;
+    events[CNT_HOST_DROP] = host_events.host_drop;
     events[CNT_SYNACK_SENT] = synack_events.synack_sent;
     events[CNT_SYNACK_TX_DROP] = synack_events.synack_tx_drop;
+    events[CNT_DROP_BAD_SYN] = synack_events.drop_bad_syn;
     events[CNT_DROP_EXC_SYN] = verdict_events.drop_exc_syn;
     events[CNT_DROP_MALFORMED] = verdict_events.drop_malformed;
     events[CNT_DROP_SYN_FLAGS] = verdict_events.drop_syn_flags;
     events[CNT_DROP_NO_COOKIE] = verdict_events.drop_no_cookie;
-    events[CNT_DROP_BAD_SYN] = synack_events.drop_bad_syn;
-    events[CNT_IP_CSUM_ERRORS] = verdict_events.ip_csum_error;
-    events[CNT_TCP_CSUM_ERRORS] = verdict_events.tcp_csum_error;
-    events[CNT_MAC_ERRORS] = verdict_events.mac_error;
-    events[CNT_COOKIE_VALID] = verdict_events.cookie_valid;
-    events[CNT_COOKIE_INVALID] = verdict_events.cookie_invalid;
-    events[CNT_FILTER_HITS] = verdict_events.filter_hit;
-    events[CNT_INSERTS_DONE] = filter_events.insert_done;
-    events[CNT_INSERTS_FAILED] = filter_events.insert_failed;
-    events[CNT_DELETES_DONE] = filter_events.delete_done;
-    events[CNT_DELETES_NOT_FOUND] = filter_events.delete_not_found;
-    events[CNT_HOST_CUT] = host_events.host_cut;
-    events[CNT_HOST_DROP] = host_events.host_drop;
-    events[CNT_MON_WOULD_ANSWER] = verdict_events.monitor_would_answer;
-    events[CNT_MON_WOULD_DROP] = verdict_events.monitor_would_drop;
   end
 
   wt_counters #(

@@ -7,7 +7,8 @@ package wt_ctrl_pkg;
   localparam int unsigned KEY_WORDS = wt_synp_pkg::KEY_W / REG_DATA_W;
   localparam int unsigned ADDR_WORDS = wt_synp_pkg::ADDR_W / REG_DATA_W;
   localparam int unsigned TIMER_W = 32;
-  localparam int unsigned RATE_W = 32;
+  localparam int unsigned RATE_W = 24;
+  localparam int unsigned GRACE_W = 16;
   localparam int unsigned COUNT_HALF_W = 32;
 
   // AXI4-Lite responses
@@ -28,7 +29,7 @@ package wt_ctrl_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_EPOCH_PRESCALE = 12'h080;
   localparam logic [REG_ADDR_W-1:0] REG_EPOCH_LENGTH = 12'h084;
   localparam logic [REG_ADDR_W-1:0] REG_RATE_WINDOW = 12'h088;
-  localparam logic [REG_ADDR_W-1:0] REG_GRACE_CYCLES = 12'h08C;
+  localparam logic [REG_ADDR_W-1:0] REG_GRACE_WINDOWS = 12'h08C;
   localparam logic [REG_ADDR_W-1:0] REG_TTL = 12'h090;
   localparam logic [REG_ADDR_W-1:0] REG_WINDOW = 12'h094;
   localparam logic [REG_ADDR_W-1:0] REG_ADV_MSS = 12'h098;
@@ -36,21 +37,14 @@ package wt_ctrl_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_ARB_WEIGHT = 12'h0A0;
   localparam logic [REG_ADDR_W-1:0] REG_PENDING_AGE = 12'h0A4;
   localparam logic [REG_ADDR_W-1:0] REG_POLICY_COMMIT = 12'h100;
-  localparam logic [REG_ADDR_W-1:0] REG_DEFAULT_MODE = 12'h110;
-  localparam logic [REG_ADDR_W-1:0] REG_DEFAULT_RATE_HIGH = 12'h114;
-  localparam logic [REG_ADDR_W-1:0] REG_DEFAULT_RATE_LOW = 12'h118;
-  localparam logic [REG_ADDR_W-1:0] REG_POLICY_BASE = 12'h200;
+  localparam logic [REG_ADDR_W-1:0] REG_POLICY_ADDR0 = 12'h200;
+  localparam logic [REG_ADDR_W-1:0] REG_POLICY_MATCH = 12'h210;
+  localparam logic [REG_ADDR_W-1:0] REG_POLICY_MODE = 12'h214;
+  localparam logic [REG_ADDR_W-1:0] REG_POLICY_RATE_HIGH = 12'h218;
+  localparam logic [REG_ADDR_W-1:0] REG_POLICY_RATE_LOW = 12'h21C;
   localparam logic [REG_ADDR_W-1:0] REG_COUNTER_BASE = 12'h400;
   localparam logic [REG_ADDR_W-1:0] REG_STASH_COUNT = 12'h600;
   localparam logic [REG_ADDR_W-1:0] REG_FILTER_COUNT = 12'h604;
-
-  // policy entry words, 32 bytes an entry
-  localparam int unsigned POLICY_STRIDE_W = 5;
-  localparam int unsigned POLICY_WORD_ADDR0 = 0;
-  localparam int unsigned POLICY_WORD_MATCH = 4;
-  localparam int unsigned POLICY_WORD_MODE = 5;
-  localparam int unsigned POLICY_WORD_RATE_HIGH = 6;
-  localparam int unsigned POLICY_WORD_RATE_LOW = 7;
 
   // reset values
   localparam logic [REG_DATA_W-1:0] ID_VALUE = 32'h5754_5350;
@@ -58,7 +52,7 @@ package wt_ctrl_pkg;
   localparam logic [TIMER_W-1:0] EPOCH_PRESCALE_RESET = 32'd424_999;
   localparam logic [TIMER_W-1:0] EPOCH_LENGTH_RESET = 32'd60_000;
   localparam logic [TIMER_W-1:0] RATE_WINDOW_RESET = 32'd425_000;
-  localparam logic [TIMER_W-1:0] GRACE_CYCLES_RESET = 32'd0;
+  localparam logic [GRACE_W-1:0] GRACE_WINDOWS_RESET = 16'd0;
   localparam logic [7:0] TTL_RESET = 8'h40;
   localparam logic [7:0] HOP_LIMIT_RESET = 8'h40;
   localparam logic [15:0] WINDOW_RESET = 16'hFFFF;
@@ -67,8 +61,8 @@ package wt_ctrl_pkg;
   localparam logic [14:0] MAX_FRAME_LEN_RESET = 15'd1522;
   localparam logic [7:0] ARB_WEIGHT_RESET = 8'd4;
   localparam logic [TIMER_W-1:0] PENDING_AGE_RESET = 32'd425_000;
-  localparam logic [RATE_W-1:0] RATE_HIGH_RESET = 32'hFFFF_FFFF;
-  localparam logic [RATE_W-1:0] RATE_LOW_RESET = 32'd0;
+  localparam logic [RATE_W-1:0] RATE_HIGH_RESET = 24'hFF_FFFF;
+  localparam logic [RATE_W-1:0] RATE_LOW_RESET = 24'd0;
 
   typedef logic [wt_synp_pkg::MSS_ENTRIES-1:0][15:0] wt_mss_table_t;
 
@@ -85,52 +79,41 @@ package wt_ctrl_pkg;
   localparam int unsigned MATCH_PORT_LSB = 16;
   localparam int unsigned PORT_W = 16;
 
-  // one policy entry, the default entry uses only mode and thresholds
+  // match fields and mode of one entry, as written to the staging registers
   typedef struct packed {
     logic [wt_synp_pkg::ADDR_W-1:0] addr;
     logic [PREFIX_LEN_W-1:0] prefix_len;
     logic ip6;
     logic any_port;
-    logic valid;
     logic [PORT_W-1:0] port;
     wt_synp_pkg::wt_mode_e mode;
-    logic [RATE_W-1:0] rate_high;
-    logic [RATE_W-1:0] rate_low;
-  } wt_policy_entry_t;
+  } wt_policy_match_t;
 
-  typedef wt_policy_entry_t [wt_synp_pkg::POLICY_ENTRIES:0] wt_policy_table_t;
+  typedef struct packed {
+    logic [RATE_W-1:0] high;
+    logic [RATE_W-1:0] low;
+  } wt_policy_rates_t;
 
-  // counter indexes
-  localparam int unsigned COUNTERS = 29;
-  localparam int unsigned COUNTER_IDX_W = 5;
+  // commit of the staging entry into one table index
+  typedef struct packed {
+    logic [wt_synp_pkg::POLICY_IDX_W-1:0] index;
+    wt_policy_match_t entry;
+    logic valid;
+    wt_policy_rates_t rates;
+  } wt_policy_commit_t;
+
+  // counters in map order
+  localparam int unsigned COUNTERS = 10;
+  localparam int unsigned COUNTER_IDX_W = 4;
   localparam int unsigned CNT_RX_FRAMES = 0;
-  localparam int unsigned CNT_FWD_PASS = 1;
-  localparam int unsigned CNT_FWD_EXCEPTION = 2;
-  localparam int unsigned CNT_FWD_HIT = 3;
-  localparam int unsigned CNT_FWD_PENDING = 4;
-  localparam int unsigned CNT_FWD_TAGGED = 5;
-  localparam int unsigned CNT_FWD_GRACE = 6;
-  localparam int unsigned CNT_FWD_MONITOR = 7;
-  localparam int unsigned CNT_SYNACK_SENT = 8;
-  localparam int unsigned CNT_SYNACK_TX_DROP = 9;
-  localparam int unsigned CNT_DROP_EXC_SYN = 10;
-  localparam int unsigned CNT_DROP_MALFORMED = 11;
-  localparam int unsigned CNT_DROP_SYN_FLAGS = 12;
-  localparam int unsigned CNT_DROP_NO_COOKIE = 13;
-  localparam int unsigned CNT_DROP_BAD_SYN = 14;
-  localparam int unsigned CNT_IP_CSUM_ERRORS = 15;
-  localparam int unsigned CNT_TCP_CSUM_ERRORS = 16;
-  localparam int unsigned CNT_MAC_ERRORS = 17;
-  localparam int unsigned CNT_COOKIE_VALID = 18;
-  localparam int unsigned CNT_COOKIE_INVALID = 19;
-  localparam int unsigned CNT_FILTER_HITS = 20;
-  localparam int unsigned CNT_INSERTS_DONE = 21;
-  localparam int unsigned CNT_INSERTS_FAILED = 22;
-  localparam int unsigned CNT_DELETES_DONE = 23;
-  localparam int unsigned CNT_DELETES_NOT_FOUND = 24;
-  localparam int unsigned CNT_HOST_CUT = 25;
-  localparam int unsigned CNT_HOST_DROP = 26;
-  localparam int unsigned CNT_MON_WOULD_ANSWER = 27;
-  localparam int unsigned CNT_MON_WOULD_DROP = 28;
+  localparam int unsigned CNT_FWD_FRAMES = 1;
+  localparam int unsigned CNT_HOST_DROP = 2;
+  localparam int unsigned CNT_SYNACK_SENT = 3;
+  localparam int unsigned CNT_SYNACK_TX_DROP = 4;
+  localparam int unsigned CNT_DROP_BAD_SYN = 5;
+  localparam int unsigned CNT_DROP_EXC_SYN = 6;
+  localparam int unsigned CNT_DROP_MALFORMED = 7;
+  localparam int unsigned CNT_DROP_SYN_FLAGS = 8;
+  localparam int unsigned CNT_DROP_NO_COOKIE = 9;
 
 endpackage

@@ -1,35 +1,43 @@
-// Policy table match with the rate meters
+// Policy table, match and rate meters
 //
-// A request is compared against all 16 active entries in the cycle after it
-// arrives, which is the only cycle that reads the table, and the entry modes
-// are captured there too. The next stage picks the lowest matching index or
-// the default, and the third reads and updates that index's rate meter. The
-// response leaves exactly L_POLICY cycles after the request.
+// A request is compared against all 16 active entries in the cycle it
+// arrives, which is the only cycle that reads the match fields and modes. The
+// next stage picks the winner, preferring an engaged entry when the ports are
+// unknown, and the third reads and updates that index's rate meter. The
+// response leaves exactly L_POLICY cycles after the request. A commit writes
+// one entry in one cycle and clears its meter when a match field or the mode
+// changes.
 module wt_policy_match #(
     parameter type policy_req_t = wt_synp_pkg::wt_policy_req_t,
     parameter type policy_rsp_t = wt_synp_pkg::wt_policy_rsp_t,
-    parameter type policy_table_t = wt_ctrl_pkg::wt_policy_table_t,
+    parameter type policy_commit_t = wt_ctrl_pkg::wt_policy_commit_t,
     localparam int unsigned ENTRIES = wt_synp_pkg::POLICY_ENTRIES,
+    localparam int unsigned METERS = ENTRIES + 1,
     localparam int unsigned INDEX_W = wt_synp_pkg::POLICY_IDX_W,
-    localparam int unsigned RATE_W = wt_ctrl_pkg::RATE_W,
+    localparam int unsigned GRACE_W = wt_ctrl_pkg::GRACE_W,
     localparam int unsigned TIMER_W = wt_ctrl_pkg::TIMER_W
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        policy_req_valid,
-    input  policy_req_t                 policy_req,
-    output logic                        policy_rsp_valid,
-    output policy_rsp_t                 policy_rsp,
-    input  policy_table_t               policy_table,
-    input  logic          [TIMER_W-1:0] rate_window,
-    input  logic                        window_restart,
-    input  logic          [TIMER_W-1:0] grace_cycles
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         policy_req_valid,
+    input  policy_req_t                  policy_req,
+    output logic                         policy_rsp_valid,
+    output policy_rsp_t                  policy_rsp,
+    input  logic                         policy_commit_valid,
+    input  policy_commit_t               policy_commit,
+    output logic                         policy_can_proxy,
+    input  logic           [TIMER_W-1:0] rate_window,
+    input  logic                         window_restart,
+    input  logic           [GRACE_W-1:0] grace_windows
 );
 
   import wt_synp_pkg::wt_mode_e;
+  import wt_synp_pkg::MODE_OFF;
   import wt_synp_pkg::MODE_PROXY;
   import wt_synp_pkg::MODE_THRESHOLD;
+  import wt_ctrl_pkg::wt_policy_match_t;
 
+  localparam int unsigned DEFAULT_INDEX = wt_synp_pkg::POLICY_DEFAULT;
   localparam int unsigned WORD_W = 32;
   localparam int unsigned WORDS = wt_synp_pkg::ADDR_W / WORD_W;
   localparam int unsigned OFFSET_W = $clog2(WORD_W);
@@ -56,22 +64,63 @@ module wt_policy_match #(
     return ~({WORD_W{1'b1}} >> bits);
   endfunction
 
-  // stage 1, request in
-  logic s1_valid;
-  policy_req_t s1_req;
+  // active table
+  wt_policy_match_t [ENTRIES-1:0] entry;
+  logic [ENTRIES-1:0] entry_valid;
+  wt_mode_e default_mode;
+  logic [METERS-1:0] commit_select;
+  logic commit_clear;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_req   <= '0;
-    end else begin
-      s1_valid <= policy_req_valid;
-      if (policy_req_valid) s1_req <= policy_req;
+  always_comb begin
+    for (int e = 0; e < METERS; e++) begin
+      commit_select[e] = policy_commit.index == INDEX_W'(e);
     end
   end
 
-  // stage 1, compare against every entry
-  logic [ENTRIES-1:0] entry_hit;
+  // Meter state survives a commit that changes only thresholds or the valid
+  // bit, so the old match fields and mode are compared with the new ones.
+  wt_policy_match_t replaced;
+
+  always_comb begin
+    replaced = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      replaced |= entry[e] & {$bits(wt_policy_match_t) {commit_select[e]}};
+    end
+    if (commit_select[DEFAULT_INDEX]) commit_clear = policy_commit.entry.mode != default_mode;
+    else commit_clear = policy_commit.entry != replaced;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry <= '0;
+      entry_valid <= '0;
+      default_mode <= MODE_OFF;
+    end else if (policy_commit_valid) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (commit_select[e]) begin
+          entry[e] <= policy_commit.entry;
+          entry_valid[e] <= policy_commit.valid;
+        end
+      end
+      if (commit_select[DEFAULT_INDEX]) default_mode <= policy_commit.entry.mode;
+    end
+  end
+
+  // a flow-key commit is refused while any of these can proxy
+  logic [METERS-1:0] threshold_mode;
+
+  always_comb begin
+    policy_can_proxy = default_mode[1];
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry_valid[e] && entry[e].mode[1]) policy_can_proxy = 1'b1;
+      threshold_mode[e] = entry[e].mode == MODE_THRESHOLD;
+    end
+    threshold_mode[DEFAULT_INDEX] = default_mode == MODE_THRESHOLD;
+  end
+
+  // stage 0, compare against every entry
+  logic [ENTRIES-1:0] address_hit;
+  logic [ENTRIES-1:0] port_hit;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -79,112 +128,135 @@ module wt_policy_match #(
       logic [WORD_W-1:0] mask;
       logic [WORD_W-1:0] diff;
       logic address_equal;
-      logic port_equal;
-      partial = partial_mask(policy_table[e].prefix_len[OFFSET_W-1:0]);
+      partial = partial_mask(entry[e].prefix_len[OFFSET_W-1:0]);
       address_equal = 1'b1;
       for (int w = 0; w < WORDS; w++) begin
         mask = '0;
-        if (word_full(policy_table[e].prefix_len, policy_table[e].ip6, w)) mask = '1;
-        else if (word_partial(policy_table[e].prefix_len, policy_table[e].ip6, w)) mask = partial;
-        diff = s1_req.dst_addr[WORD_W*(WORDS-1-w)+:WORD_W]
-            ^ policy_table[e].addr[WORD_W*(WORDS-1-w)+:WORD_W];
+        if (word_full(entry[e].prefix_len, entry[e].ip6, w)) mask = '1;
+        else if (word_partial(entry[e].prefix_len, entry[e].ip6, w)) mask = partial;
+        diff = policy_req.dst_addr[WORD_W*(WORDS-1-w)+:WORD_W]
+            ^ entry[e].addr[WORD_W*(WORDS-1-w)+:WORD_W];
         if ((diff & mask) != '0) address_equal = 1'b0;
       end
-      port_equal = policy_table[e].any_port || !s1_req.port_valid
-          || s1_req.dst_port == policy_table[e].port;
-      entry_hit[e] = policy_table[e].valid && policy_table[e].ip6 == s1_req.ip6
-          && address_equal && port_equal;
+      address_hit[e] = entry_valid[e] && entry[e].ip6 == policy_req.ip6 && address_equal;
+      port_hit[e] = entry[e].any_port || policy_req.dst_port == entry[e].port;
+    end
+  end
+
+  logic s1_valid;
+  logic s1_count;
+  logic s1_ports_known;
+  logic [ENTRIES-1:0] s1_match;
+  wt_mode_e [METERS-1:0] s1_mode;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_count <= 1'b0;
+      s1_ports_known <= 1'b0;
+      s1_match <= '0;
+      s1_mode <= '0;
+    end else begin
+      s1_valid <= policy_req_valid;
+      s1_count <= policy_req_valid && policy_req.count_syn;
+      s1_ports_known <= policy_req.port_valid;
+      s1_match <= policy_req.port_valid ? address_hit & port_hit : address_hit;
+      for (int e = 0; e < ENTRIES; e++) s1_mode[e] <= entry[e].mode;
+      s1_mode[DEFAULT_INDEX] <= default_mode;
+    end
+  end
+
+  // stage 1, lowest index wins
+  logic [ METERS-1:0] engaged_next;
+  logic [ENTRIES-1:0] s1_engaged;
+  logic [ENTRIES-1:0] preferred;
+  logic [ENTRIES-1:0] candidates;
+  logic [ENTRIES-1:0] lowest;
+  logic [ METERS-1:0] winner;
+  logic [INDEX_W-1:0] winner_index;
+
+  // The meter updates of the frame one stage ahead are taken in, so the pick
+  // and the meter read of this frame see the same engaged state.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      s1_engaged[e] = s1_mode[e] == MODE_PROXY || engaged_next[e];
+    end
+    preferred    = s1_ports_known ? '0 : s1_match & s1_engaged;
+    candidates   = (preferred != '0) ? preferred : s1_match;
+    lowest       = candidates & (~candidates + ENTRIES'(1));
+    winner       = {candidates == '0, lowest};
+
+    winner_index = '0;
+    for (int e = 0; e < METERS; e++) begin
+      if (winner[e]) winner_index |= INDEX_W'(e);
     end
   end
 
   logic s2_valid;
   logic s2_count;
-  logic [ENTRIES-1:0] s2_hit;
-  wt_mode_e [ENTRIES:0] s2_mode;
+  logic [METERS-1:0] s2_winner;
+  logic [INDEX_W-1:0] s2_index;
+  wt_mode_e s2_mode;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid <= 1'b0;
-      s2_count <= 1'b0;
-      s2_hit   <= '0;
-      s2_mode  <= '0;
+      s2_valid  <= 1'b0;
+      s2_count  <= 1'b0;
+      s2_winner <= '0;
+      s2_index  <= '0;
+      s2_mode   <= MODE_OFF;
     end else begin
-      s2_valid <= s1_valid;
-      s2_count <= s1_valid && s1_req.count_syn;
-      s2_hit   <= entry_hit;
-      for (int e = 0; e <= ENTRIES; e++) s2_mode[e] <= policy_table[e].mode;
+      s2_valid  <= s1_valid;
+      s2_count  <= s1_count;
+      s2_winner <= winner;
+      s2_index  <= winner_index;
+      s2_mode   <= s1_mode[winner_index];
     end
   end
 
-  // stage 2, lowest index wins
-  logic [INDEX_W-1:0] winner;
+  // stage 2, rate meter
+  logic meter_engaged;
+  logic meter_grace;
 
-  always_comb begin
-    winner = INDEX_W'(wt_synp_pkg::POLICY_DEFAULT);
-    for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (s2_hit[e]) winner = INDEX_W'(e);
-    end
-  end
+  wt_rate_meter #(
+      .METERS(METERS)
+  ) u_rate_meter (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rate_window   (rate_window),
+      .window_restart(window_restart),
+      .grace_windows (grace_windows),
+      .commit_valid  (policy_commit_valid),
+      .commit_select (commit_select),
+      .commit_rates  (policy_commit.rates),
+      .commit_clear  (commit_clear),
+      .threshold_mode(threshold_mode),
+      .hit_valid     (s2_valid),
+      .hit_select    (s2_winner),
+      .hit_count     (s2_count),
+      .hit_engaged   (meter_engaged),
+      .hit_grace     (meter_grace),
+      .engaged_next  (engaged_next)
+  );
 
+  // response, one register stage to meet the fixed latency
   logic s3_valid;
-  logic s3_count;
-  logic [INDEX_W-1:0] s3_index;
-  wt_mode_e s3_mode;
+  policy_rsp_t s3_rsp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3_valid <= 1'b0;
-      s3_count <= 1'b0;
-      s3_index <= '0;
-      s3_mode  <= wt_synp_pkg::MODE_OFF;
-    end else begin
-      s3_valid <= s2_valid;
-      s3_count <= s2_count;
-      s3_index <= winner;
-      s3_mode  <= s2_mode[winner];
-    end
-  end
-
-  // stage 3, rate meter
-  logic [ENTRIES:0][RATE_W-1:0] rate_high;
-  logic [ENTRIES:0][RATE_W-1:0] rate_low;
-  logic meter_engaged;
-  logic meter_grace;
-
-  always_comb begin
-    for (int e = 0; e <= ENTRIES; e++) begin
-      rate_high[e] = policy_table[e].rate_high;
-      rate_low[e]  = policy_table[e].rate_low;
-    end
-  end
-
-  wt_rate_meter #(
-      .METERS(ENTRIES + 1)
-  ) u_rate_meter (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rate_high     (rate_high),
-      .rate_low      (rate_low),
-      .rate_window   (rate_window),
-      .window_restart(window_restart),
-      .grace_cycles  (grace_cycles),
-      .hit_valid     (s3_valid),
-      .hit_index     (s3_index),
-      .hit_count     (s3_count),
-      .hit_engaged   (meter_engaged),
-      .hit_grace     (meter_grace)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+      s3_rsp <= '0;
       policy_rsp_valid <= 1'b0;
       policy_rsp <= '0;
     end else begin
+      s3_valid <= s2_valid;
+      s3_rsp.index <= s2_index;
+      s3_rsp.mode <= s2_mode;
+      s3_rsp.engaged <= s2_mode == MODE_PROXY || (s2_mode == MODE_THRESHOLD && meter_engaged);
+      s3_rsp.grace <= s2_mode == MODE_THRESHOLD && meter_grace;
       policy_rsp_valid <= s3_valid;
-      policy_rsp.index <= s3_index;
-      policy_rsp.mode <= s3_mode;
-      policy_rsp.engaged <= s3_mode == MODE_PROXY || (s3_mode == MODE_THRESHOLD && meter_engaged);
-      policy_rsp.grace <= s3_mode == MODE_THRESHOLD && meter_grace;
+      policy_rsp <= s3_rsp;
     end
   end
 
@@ -194,11 +266,17 @@ module wt_policy_match #(
   a_no_extra_response :
   assert property (@(posedge clk) disable iff (!rst_n)
       !policy_req_valid |-> ##(wt_synp_pkg::L_POLICY) !policy_rsp_valid);
+  a_winner_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(winner));
   a_index_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      policy_rsp_valid |-> policy_rsp.index <= INDEX_W'(wt_synp_pkg::POLICY_DEFAULT));
+      policy_rsp_valid |-> policy_rsp.index <= INDEX_W'(DEFAULT_INDEX));
   a_grace_engaged :
   assert property (@(posedge clk) disable iff (!rst_n)
       policy_rsp_valid && policy_rsp.grace |-> policy_rsp.engaged);
+  a_commit_index :
+  assert property (@(posedge clk) disable iff (!rst_n) policy_commit_valid |-> $onehot(
+      commit_select
+  ));
 
 endmodule

@@ -1,87 +1,102 @@
 // SYN rate meters of the policy entries and the default
 //
 // Every meter counts the SYNs of its index in a common window of RATE_WINDOW
-// cycles. A meter engages in the cycle its count passes RATE_HIGH and
-// disengages at the end of a window whose count stayed at or below RATE_LOW.
-// Only one meter counts in a cycle, so the increment and the high compare are
-// shared. The grace period is kept as the cycle at which it ends, which a free
-// running cycle count is compared against.
+// cycles, saturating at 24 bits. A threshold-mode meter engages when a
+// counted SYN takes its count past RATE_HIGH and disengages at the end of a
+// window whose count stayed at or below RATE_LOW. Only one meter counts in a
+// cycle, so the increment and the high compare are shared, and the grace
+// period is a per-meter count of the window ends still to pass.
 module wt_rate_meter #(
     parameter  int unsigned METERS  = wt_synp_pkg::POLICY_ENTRIES + 1,
-    localparam int unsigned INDEX_W = wt_synp_pkg::POLICY_IDX_W,
+    parameter  type         rates_t = wt_ctrl_pkg::wt_policy_rates_t,
     localparam int unsigned RATE_W  = wt_ctrl_pkg::RATE_W,
+    localparam int unsigned GRACE_W = wt_ctrl_pkg::GRACE_W,
     localparam int unsigned TIMER_W = wt_ctrl_pkg::TIMER_W
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic [ METERS-1:0][RATE_W-1:0] rate_high,
-    input  logic [ METERS-1:0][RATE_W-1:0] rate_low,
-    input  logic [TIMER_W-1:0]             rate_window,
-    input  logic                           window_restart,
-    input  logic [TIMER_W-1:0]             grace_cycles,
-    input  logic                           hit_valid,
-    input  logic [INDEX_W-1:0]             hit_index,
-    input  logic                           hit_count,
-    output logic                           hit_engaged,
-    output logic                           hit_grace
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic   [TIMER_W-1:0] rate_window,
+    input  logic                 window_restart,
+    input  logic   [GRACE_W-1:0] grace_windows,
+    input  logic                 commit_valid,
+    input  logic   [ METERS-1:0] commit_select,
+    input  rates_t               commit_rates,
+    input  logic                 commit_clear,
+    input  logic   [ METERS-1:0] threshold_mode,
+    input  logic                 hit_valid,
+    input  logic   [ METERS-1:0] hit_select,
+    input  logic                 hit_count,
+    output logic                 hit_engaged,
+    output logic                 hit_grace,
+    output logic   [ METERS-1:0] engaged_next
 );
+
+  localparam logic [RATE_W-1:0] RATE_MAX = '1;
 
   logic [TIMER_W-1:0] window_left;
   logic window_end;
   logic [METERS-1:0][RATE_W-1:0] count;
-  logic [TIMER_W-1:0] now;
-  logic [METERS-1:0][TIMER_W-1:0] grace_end;
+  logic [METERS-1:0][RATE_W-1:0] rate_high;
+  logic [METERS-1:0][RATE_W-1:0] rate_low;
+  logic [METERS-1:0][GRACE_W-1:0] grace_left;
   logic [METERS-1:0] engaged;
   logic [METERS-1:0] grace_open;
-  logic [METERS-1:0] grace_over;
-  logic [METERS-1:0] counting;
-  logic [METERS-1:0] engaging;
-  logic [METERS-1:0] quiet;
-  logic [RATE_W-1:0] hit_value;
-  logic [RATE_W-1:0] hit_limit;
-  logic hit_exceeds;
 
   // window timer, 0 and 1 both end a window every cycle
-  assign window_end = window_left[TIMER_W-1:1] == '0;
+  logic timer_end;
+
+  assign timer_end  = window_left[TIMER_W-1:1] == '0;
+  assign window_end = timer_end || window_restart;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) window_left <= wt_ctrl_pkg::RATE_WINDOW_RESET;
-    else if (window_end || window_restart) window_left <= rate_window;
+    else if (window_end) window_left <= rate_window;
     else window_left <= window_left - TIMER_W'(1);
   end
 
-  // Only equality with now is checked, so a grace period of up to 2^32 - 1
-  // cycles ends correctly across the wrap of the cycle count.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) now <= '0;
-    else now <= now + TIMER_W'(1);
-  end
+  // shared read of the hit meter, the state before its own SYN
+  logic [RATE_W-1:0] hit_value;
+  logic [RATE_W-1:0] hit_limit;
+  logic [RATE_W-1:0] hit_next;
+  logic hit_saturated;
+  logic hit_exceeds;
 
-  // shared count and high compare, and the state seen before the request's own SYN
   always_comb begin
     hit_value   = '0;
     hit_limit   = '0;
     hit_engaged = 1'b0;
     hit_grace   = 1'b0;
     for (int m = 0; m < METERS; m++) begin
-      if (hit_index == INDEX_W'(m)) begin
-        hit_value   = count[m];
-        hit_limit   = rate_high[m];
-        hit_engaged = engaged[m];
-        hit_grace   = engaged[m] && grace_open[m];
-      end
+      hit_value |= count[m] & {RATE_W{hit_select[m]}};
+      hit_limit |= rate_high[m] & {RATE_W{hit_select[m]}};
+      hit_engaged |= engaged[m] && hit_select[m];
+      hit_grace |= engaged[m] && grace_open[m] && hit_select[m];
     end
   end
 
-  assign hit_exceeds = hit_value >= hit_limit;
+  // The count saturates, so a RATE_HIGH of all ones is never passed.
+  assign hit_saturated = hit_value == RATE_MAX;
+  assign hit_next = hit_saturated ? hit_value : hit_value + RATE_W'(1);
+  assign hit_exceeds = hit_value >= hit_limit && hit_limit != RATE_MAX;
 
   // per meter decisions, the SYN counted in the last cycle of a window is part of it
+  logic [METERS-1:0] counting;
+  logic [METERS-1:0] rising;
+  logic [METERS-1:0] engaging;
+  logic [METERS-1:0] quiet;
+  logic [METERS-1:0] clearing;
+
   always_comb begin
     for (int m = 0; m < METERS; m++) begin
-      counting[m] = hit_valid && hit_count && hit_index == INDEX_W'(m);
-      engaging[m] = counting[m] && hit_exceeds && !engaged[m];
-      quiet[m] = {rate_low[m], 1'b0} >= {count[m], counting[m]};
-      grace_over[m] = now == grace_end[m];
+      grace_open[m] = grace_left[m] != '0;
+      counting[m] = hit_valid && hit_count && hit_select[m];
+      rising[m] = counting[m] && !hit_saturated;
+      engaging[m] = counting[m] && hit_exceeds && threshold_mode[m] && !engaged[m];
+      quiet[m] = {rate_low[m], 1'b0} >= {count[m], rising[m]};
+      clearing[m] = commit_valid && commit_select[m] && commit_clear;
+
+      // engaging and disengaging in one cycle ends it idle
+      engaged_next[m] = (engaged[m] || engaging[m]) && !(window_end && quiet[m]) && !clearing[m];
     end
   end
 
@@ -89,32 +104,48 @@ module wt_rate_meter #(
     if (!rst_n) begin
       count <= '0;
       engaged <= '0;
-      grace_open <= '0;
-      grace_end <= '0;
+      grace_left <= '0;
+    end else begin
+      engaged <= engaged_next;
+      for (int m = 0; m < METERS; m++) begin
+        if (window_end || clearing[m]) count[m] <= '0;
+        else if (counting[m]) count[m] <= hit_next;
+
+        // a window end in the cycle of engaging is not counted
+        if (!engaged_next[m]) grace_left[m] <= '0;
+        else if (engaging[m]) grace_left[m] <= grace_windows;
+        else if (window_end && grace_open[m]) grace_left[m] <= grace_left[m] - GRACE_W'(1);
+      end
+    end
+  end
+
+  // thresholds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_high <= {METERS{wt_ctrl_pkg::RATE_HIGH_RESET}};
+      rate_low  <= {METERS{wt_ctrl_pkg::RATE_LOW_RESET}};
     end else begin
       for (int m = 0; m < METERS; m++) begin
-        if (window_end) count[m] <= '0;
-        else if (counting[m]) count[m] <= hit_value + RATE_W'(1);
-
-        if (window_end && quiet[m]) begin
-          engaged[m] <= 1'b0;
-          grace_open[m] <= 1'b0;
-        end else if (engaging[m]) begin
-          engaged[m] <= 1'b1;
-          grace_open[m] <= grace_cycles != '0;
-          grace_end[m] <= now + grace_cycles;
-        end else if (grace_over[m]) begin
-          grace_open[m] <= 1'b0;
+        if (commit_valid && commit_select[m]) begin
+          rate_high[m] <= commit_rates.high;
+          rate_low[m]  <= commit_rates.low;
         end
       end
     end
   end
 
-  a_index_range :
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> int'(hit_index) < METERS);
+  a_hit_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> $onehot(hit_select));
+  a_commit_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> $onehot(commit_select));
   a_grace_needs_engaged :
   assert property (@(posedge clk) disable iff (!rst_n) (grace_open & ~engaged) == '0);
-  a_count_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) counting[hit_index] |-> hit_value != '1);
+  a_engaged_needs_threshold :
+  assert property (@(posedge clk) disable iff (!rst_n) (engaged & ~threshold_mode) == '0);
+  a_count_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_valid && hit_count && hit_saturated && !window_end && !commit_valid |=> $stable(
+      count
+  ));
 
 endmodule

@@ -1,15 +1,17 @@
 // Register file of the control unit
 //
-// Holds every writable register of the map, the staged and active policy
-// tables and the flow key. Writes from the AXI4-Lite front end finish in one
-// cycle except an accepted flow-key commit, which holds its write until the
-// flush it raises has been taken, so commands sent after its response queue
-// behind the flush. Reads are decoded in one cycle from the held address.
+// Holds every writable register of the map, the policy staging entry and the
+// flow key. Writes from the AXI4-Lite front end finish in one cycle except an
+// accepted flow-key commit, which holds its write until the flush it raises
+// has been taken, so commands sent after its response queue behind the flush.
+// A policy commit leaves as a one-cycle pulse with the whole staging entry,
+// and reads are decoded in one cycle from the held address.
 module wt_regs #(
     parameter type synack_cfg_t = wt_synp_pkg::wt_synack_cfg_t,
     parameter type rt_cfg_t = wt_synp_pkg::wt_rt_cfg_t,
     parameter type filter_status_t = wt_synp_pkg::wt_filter_status_t,
-    parameter type policy_table_t = wt_ctrl_pkg::wt_policy_table_t,
+    parameter type policy_commit_t = wt_ctrl_pkg::wt_policy_commit_t,
+    localparam int unsigned GRACE_W = wt_ctrl_pkg::GRACE_W,
     localparam int unsigned ADDR_W = wt_ctrl_pkg::REG_ADDR_W,
     localparam int unsigned DATA_W = wt_ctrl_pkg::REG_DATA_W,
     localparam int unsigned STRB_W = wt_ctrl_pkg::REG_STRB_W,
@@ -45,8 +47,10 @@ module wt_regs #(
     output logic                                     length_restart,
     output logic                       [TIMER_W-1:0] rate_window,
     output logic                                     window_restart,
-    output logic                       [TIMER_W-1:0] grace_cycles,
-    output policy_table_t                            policy_table,
+    output logic                       [GRACE_W-1:0] grace_windows,
+    output logic                                     policy_commit_valid,
+    output policy_commit_t                           policy_commit,
+    input  logic                                     policy_can_proxy,
     output synack_cfg_t                              synack_cfg,
     output rt_cfg_t                                  rt_cfg,
     output logic                                     flush_req_valid,
@@ -60,21 +64,15 @@ module wt_regs #(
 
   import wt_ctrl_pkg::*;
 
-  localparam int unsigned ENTRIES = wt_synp_pkg::POLICY_ENTRIES;
   localparam int unsigned DEFAULT_INDEX = wt_synp_pkg::POLICY_DEFAULT;
-  localparam int unsigned ENTRY_IDX_W = $clog2(ENTRIES);
+  localparam int unsigned INDEX_W = wt_synp_pkg::POLICY_IDX_W;
   localparam int unsigned MSS_ENTRIES = wt_synp_pkg::MSS_ENTRIES;
   localparam int unsigned MSS_IDX_W = wt_synp_pkg::MSS_IDX_W;
-  localparam int unsigned FIELD_W = 3;
+  localparam int unsigned COMMIT_FIELD_W = 8;
 
   // register regions
-  localparam int unsigned POLICY_LSB = ENTRY_IDX_W + POLICY_STRIDE_W;
   localparam int unsigned COUNTER_LSB = 3;
   localparam int unsigned COUNTER_REGION_LSB = COUNTER_LSB + CIDX_W;
-
-  function automatic logic is_policy(input logic [ADDR_W-1:POLICY_LSB] region);
-    return region == REG_POLICY_BASE[ADDR_W-1:POLICY_LSB];
-  endfunction
 
   function automatic logic is_counter(input logic [ADDR_W-1:COUNTER_LSB] pair);
     return pair[ADDR_W-1:COUNTER_REGION_LSB] == REG_COUNTER_BASE[ADDR_W-1:COUNTER_REGION_LSB]
@@ -99,42 +97,13 @@ module wt_regs #(
   function automatic logic is_mapped(input logic [ADDR_W-1:0] addr);
     logic [ADDR_W-1:0] word;
     logic settings;
-    logic special;
     word = {addr[ADDR_W-1:2], 2'b00};
     settings = word inside {[REG_FLOW_KEY0 : REG_FLOW_KEY_COMMIT],
                             [REG_COOKIE_KEY0 : REG_KEY_COMMIT],
                             [REG_MSS0 : REG_PENDING_AGE],
                             REG_POLICY_COMMIT,
-                            REG_DEFAULT_MODE,
-                            REG_DEFAULT_RATE_HIGH,
-                            REG_DEFAULT_RATE_LOW};
-    special = is_read_only(addr[ADDR_W-1:2]) || is_policy(word[ADDR_W-1:POLICY_LSB]);
-    return addr[1:0] == '0 && (settings || special);
-  endfunction
-
-  function automatic logic [DATA_W-1:0] match_word(
-      input logic [PREFIX_LEN_W-1:0] prefix_len, input logic ip6, input logic any_port,
-      input logic valid, input logic [PORT_W-1:0] port);
-    logic [DATA_W-1:0] word;
-    word = '0;
-    word[MATCH_PREFIX_LSB+:PREFIX_LEN_W] = prefix_len;
-    word[MATCH_IP6_BIT] = ip6;
-    word[MATCH_ANY_PORT_BIT] = any_port;
-    word[MATCH_VALID_BIT] = valid;
-    word[MATCH_PORT_LSB+:PORT_W] = port;
-    return word;
-  endfunction
-
-  function automatic wt_policy_entry_t with_match(input wt_policy_entry_t entry,
-                                                  input logic [DATA_W-1:0] word);
-    wt_policy_entry_t result;
-    result = entry;
-    result.prefix_len = word[MATCH_PREFIX_LSB+:PREFIX_LEN_W];
-    result.ip6 = word[MATCH_IP6_BIT];
-    result.any_port = word[MATCH_ANY_PORT_BIT];
-    result.valid = word[MATCH_VALID_BIT];
-    result.port = word[MATCH_PORT_LSB+:PORT_W];
-    return result;
+                            [REG_POLICY_ADDR0 : REG_POLICY_RATE_LOW]};
+    return addr[1:0] == '0 && (settings || is_read_only(addr[ADDR_W-1:2]));
   endfunction
 
   function automatic logic [DATA_W-1:0] merge(input logic [DATA_W-1:0] old_value,
@@ -149,39 +118,28 @@ module wt_regs #(
 
   // write decode
   logic [ADDR_W-1:0] wr_word;
-  logic [ENTRY_IDX_W-1:0] wr_entry;
-  logic [FIELD_W-1:0] wr_field;
-  logic wr_policy;
   logic wr_fire;
   logic flow_commit_hit;
-  logic flow_commit_refused;
   logic flow_commit_start;
+  logic policy_commit_hit;
+  logic policy_commit_refused;
+  logic [COMMIT_FIELD_W-1:0] policy_commit_field;
 
   assign wr_word = {wr_addr[ADDR_W-1:2], 2'b00};
-  assign wr_entry = wr_addr[POLICY_STRIDE_W+:ENTRY_IDX_W];
-  assign wr_field = wr_addr[2+:FIELD_W];
-  assign wr_policy = is_policy(wr_addr[ADDR_W-1:POLICY_LSB]);
   assign flow_commit_hit = wr_valid && wr_addr == REG_FLOW_KEY_COMMIT;
+  assign flow_commit_start = flow_commit_hit && !flush_req_valid && !policy_can_proxy;
 
-  policy_table_t staged;
-  policy_table_t active;
-
-  // refused while any active entry or the default can proxy
-  always_comb begin
-    flow_commit_refused = active[DEFAULT_INDEX].mode[1];
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (active[e].valid && active[e].mode[1]) flow_commit_refused = 1'b1;
-    end
-  end
-
-  assign flow_commit_start = flow_commit_hit && !flush_req_valid && !flow_commit_refused;
+  assign policy_commit_hit = wr_addr == REG_POLICY_COMMIT && wr_strb[0];
+  assign policy_commit_field = wr_data[COMMIT_FIELD_W-1:0];
+  assign policy_commit_refused = policy_commit_hit
+      && policy_commit_field > COMMIT_FIELD_W'(DEFAULT_INDEX);
 
   always_comb begin
     wr_ready = 1'b1;
-    wr_error = !is_mapped(wr_addr) || is_read_only(wr_addr[ADDR_W-1:2]);
+    wr_error = !is_mapped(wr_addr) || is_read_only(wr_addr[ADDR_W-1:2]) || policy_commit_refused;
     if (flow_commit_hit) begin
-      wr_ready = flush_req_valid ? flush_req_ready : flow_commit_refused;
-      wr_error = !flush_req_valid && flow_commit_refused;
+      wr_ready = flush_req_valid ? flush_req_ready : policy_can_proxy;
+      wr_error = !flush_req_valid && policy_can_proxy;
     end
   end
 
@@ -252,7 +210,7 @@ module wt_regs #(
       epoch_prescale <= EPOCH_PRESCALE_RESET;
       epoch_length <= EPOCH_LENGTH_RESET;
       rate_window <= RATE_WINDOW_RESET;
-      grace_cycles <= GRACE_CYCLES_RESET;
+      grace_windows <= GRACE_WINDOWS_RESET;
       ttl <= TTL_RESET;
       hop_limit <= HOP_LIMIT_RESET;
       window <= WINDOW_RESET;
@@ -266,7 +224,8 @@ module wt_regs #(
         REG_EPOCH_PRESCALE: epoch_prescale <= merge(epoch_prescale, wr_data, wr_strb);
         REG_EPOCH_LENGTH: epoch_length <= merge(epoch_length, wr_data, wr_strb);
         REG_RATE_WINDOW: rate_window <= merge(rate_window, wr_data, wr_strb);
-        REG_GRACE_CYCLES: grace_cycles <= merge(grace_cycles, wr_data, wr_strb);
+        REG_GRACE_WINDOWS:
+        grace_windows <= GRACE_W'(merge(DATA_W'(grace_windows), wr_data, wr_strb));
         REG_TTL: {hop_limit, ttl} <= 16'(merge({16'h0, hop_limit, ttl}, wr_data, wr_strb));
         REG_WINDOW:
         {adv_wscale, window} <= 20'(merge({12'h0, adv_wscale, window}, wr_data, wr_strb));
@@ -308,94 +267,88 @@ module wt_regs #(
     rt_cfg.pending_age = pending_age;
   end
 
-  // staged policy table
+  // policy staging entry
+  logic [ADDR_WORDS-1:0][DATA_W-1:0] staged_addr;
+  logic [PREFIX_LEN_W-1:0] staged_prefix_len;
+  logic staged_ip6;
+  logic staged_any_port;
+  logic staged_valid;
+  logic [PORT_W-1:0] staged_port;
+  logic [1:0] staged_mode;
+  logic [RATE_W-1:0] staged_rate_high;
+  logic [RATE_W-1:0] staged_rate_low;
+  logic [DATA_W-1:0] staged_match_word;
+  logic [DATA_W-1:0] match_merged;
+
+  always_comb begin
+    staged_match_word = '0;
+    staged_match_word[MATCH_PREFIX_LSB+:PREFIX_LEN_W] = staged_prefix_len;
+    staged_match_word[MATCH_IP6_BIT] = staged_ip6;
+    staged_match_word[MATCH_ANY_PORT_BIT] = staged_any_port;
+    staged_match_word[MATCH_VALID_BIT] = staged_valid;
+    staged_match_word[MATCH_PORT_LSB+:PORT_W] = staged_port;
+  end
+
+  assign match_merged = merge(staged_match_word, wr_data, wr_strb);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int e = 0; e <= ENTRIES; e++) begin
-        staged[e] <= '0;
-        staged[e].mode <= wt_synp_pkg::MODE_OFF;
-        staged[e].rate_high <= RATE_HIGH_RESET;
-        staged[e].rate_low <= RATE_LOW_RESET;
-      end
-    end else if (wr_fire && wr_policy) begin
-      for (int e = 0; e < ENTRIES; e++) begin
-        if (wr_entry == ENTRY_IDX_W'(e)) begin
-          for (int w = 0; w < ADDR_WORDS; w++) begin
-            if (wr_field == FIELD_W'(POLICY_WORD_ADDR0 + w)) begin
-              staged[e].addr[DATA_W*(ADDR_WORDS-1-w)+:DATA_W] <=
-                  merge(staged[e].addr[DATA_W*(ADDR_WORDS-1-w)+:DATA_W], wr_data, wr_strb);
-            end
-          end
-          if (wr_field == FIELD_W'(POLICY_WORD_MATCH)) begin
-            staged[e] <= with_match(
-                staged[e],
-                merge(
-                    match_word(
-                        staged[e].prefix_len,
-                        staged[e].ip6,
-                        staged[e].any_port,
-                        staged[e].valid,
-                        staged[e].port
-                    ),
-                    wr_data,
-                    wr_strb)
-            );
-          end
-          if (wr_field == FIELD_W'(POLICY_WORD_MODE)) begin
-            staged[e].mode <=
-                wt_synp_pkg::wt_mode_e'(merge(DATA_W'(staged[e].mode), wr_data, wr_strb));
-          end
-          if (wr_field == FIELD_W'(POLICY_WORD_RATE_HIGH)) begin
-            staged[e].rate_high <= merge(staged[e].rate_high, wr_data, wr_strb);
-          end
-          if (wr_field == FIELD_W'(POLICY_WORD_RATE_LOW)) begin
-            staged[e].rate_low <= merge(staged[e].rate_low, wr_data, wr_strb);
-          end
-        end
-      end
+      staged_addr <= '0;
+      staged_prefix_len <= '0;
+      staged_ip6 <= 1'b0;
+      staged_any_port <= 1'b0;
+      staged_valid <= 1'b0;
+      staged_port <= '0;
+      staged_mode <= wt_synp_pkg::MODE_OFF;
+      staged_rate_high <= RATE_HIGH_RESET;
+      staged_rate_low <= RATE_LOW_RESET;
     end else if (wr_fire) begin
-      unique case (wr_word)
-        REG_DEFAULT_MODE: begin
-          staged[DEFAULT_INDEX].mode <=
-              wt_synp_pkg::wt_mode_e'(merge(DATA_W'(staged[DEFAULT_INDEX].mode), wr_data, wr_strb));
+      for (int w = 0; w < ADDR_WORDS; w++) begin
+        if (wr_word == REG_POLICY_ADDR0 + ADDR_W'(4 * w)) begin
+          staged_addr[ADDR_WORDS-1-w] <= merge(staged_addr[ADDR_WORDS-1-w], wr_data, wr_strb);
         end
-        REG_DEFAULT_RATE_HIGH: begin
-          staged[DEFAULT_INDEX].rate_high <=
-              merge(staged[DEFAULT_INDEX].rate_high, wr_data, wr_strb);
-        end
-        REG_DEFAULT_RATE_LOW: begin
-          staged[DEFAULT_INDEX].rate_low <= merge(staged[DEFAULT_INDEX].rate_low, wr_data, wr_strb);
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // commit copies the whole staging table in one cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int e = 0; e <= ENTRIES; e++) begin
-        active[e] <= '0;
-        active[e].mode <= wt_synp_pkg::MODE_OFF;
-        active[e].rate_high <= RATE_HIGH_RESET;
-        active[e].rate_low <= RATE_LOW_RESET;
       end
-    end else if (wr_fire && wr_word == REG_POLICY_COMMIT) begin
-      active <= staged;
+      if (wr_word == REG_POLICY_MATCH) begin
+        staged_prefix_len <= match_merged[MATCH_PREFIX_LSB+:PREFIX_LEN_W];
+        staged_ip6 <= match_merged[MATCH_IP6_BIT];
+        staged_any_port <= match_merged[MATCH_ANY_PORT_BIT];
+        staged_valid <= match_merged[MATCH_VALID_BIT];
+        staged_port <= match_merged[MATCH_PORT_LSB+:PORT_W];
+      end
+      if (wr_word == REG_POLICY_MODE) begin
+        staged_mode <= 2'(merge(DATA_W'(staged_mode), wr_data, wr_strb));
+      end
+      if (wr_word == REG_POLICY_RATE_HIGH) begin
+        staged_rate_high <= RATE_W'(merge(DATA_W'(staged_rate_high), wr_data, wr_strb));
+      end
+      if (wr_word == REG_POLICY_RATE_LOW) begin
+        staged_rate_low <= RATE_W'(merge(DATA_W'(staged_rate_low), wr_data, wr_strb));
+      end
     end
   end
 
-  assign policy_table = active;
+  // commit names the index in byte 0
+  assign policy_commit_valid = wr_fire && policy_commit_hit;
+
+  always_comb begin
+    policy_commit = '0;
+    policy_commit.index = INDEX_W'(policy_commit_field);
+    policy_commit.entry.addr = staged_addr;
+    policy_commit.entry.prefix_len = staged_prefix_len;
+    policy_commit.entry.ip6 = staged_ip6;
+    policy_commit.entry.any_port = staged_any_port;
+    policy_commit.entry.port = staged_port;
+    policy_commit.entry.mode = wt_synp_pkg::wt_mode_e'(staged_mode);
+    policy_commit.valid = staged_valid;
+    policy_commit.rates.high = staged_rate_high;
+    policy_commit.rates.low = staged_rate_low;
+  end
 
   // read decode
   logic [ADDR_W-1:0] rd_word;
-  logic [ENTRY_IDX_W-1:0] rd_entry;
-  logic [FIELD_W-1:0] rd_field;
   logic rd_counter;
 
   assign rd_word = {rd_addr[ADDR_W-1:2], 2'b00};
-  assign rd_entry = rd_addr[POLICY_STRIDE_W+:ENTRY_IDX_W];
-  assign rd_field = rd_addr[2+:FIELD_W];
   assign rd_counter = is_counter(rd_addr[ADDR_W-1:COUNTER_LSB]);
   assign rd_ready = 1'b1;
   assign rd_error = !is_mapped(rd_addr);
@@ -404,24 +357,7 @@ module wt_regs #(
 
   always_comb begin
     rd_data = '0;
-    if (is_policy(rd_addr[ADDR_W-1:POLICY_LSB])) begin
-      unique case (rd_field)
-        FIELD_W'(POLICY_WORD_MATCH):
-        rd_data = match_word(
-          staged[rd_entry].prefix_len,
-          staged[rd_entry].ip6,
-          staged[rd_entry].any_port,
-          staged[rd_entry].valid,
-          staged[rd_entry].port
-        );
-        FIELD_W'(POLICY_WORD_MODE): rd_data = DATA_W'(staged[rd_entry].mode);
-        FIELD_W'(POLICY_WORD_RATE_HIGH): rd_data = staged[rd_entry].rate_high;
-        FIELD_W'(POLICY_WORD_RATE_LOW): rd_data = staged[rd_entry].rate_low;
-        default: begin
-          rd_data = staged[rd_entry].addr[DATA_W*(ADDR_WORDS-1-int'(rd_field[1:0]))+:DATA_W];
-        end
-      endcase
-    end else if (rd_counter) begin
+    if (rd_counter) begin
       rd_data = rd_addr[2] ? counter_high : counter_low;
     end else begin
       unique case (rd_word)
@@ -437,16 +373,21 @@ module wt_regs #(
         REG_EPOCH_PRESCALE: rd_data = epoch_prescale;
         REG_EPOCH_LENGTH: rd_data = epoch_length;
         REG_RATE_WINDOW: rd_data = rate_window;
-        REG_GRACE_CYCLES: rd_data = grace_cycles;
+        REG_GRACE_WINDOWS: rd_data = DATA_W'(grace_windows);
         REG_TTL: rd_data = DATA_W'({hop_limit, ttl});
         REG_WINDOW: rd_data = DATA_W'({adv_wscale, window});
         REG_ADV_MSS: rd_data = DATA_W'(adv_mss);
         REG_MAX_FRAME_LEN: rd_data = DATA_W'(max_frame_len);
         REG_ARB_WEIGHT: rd_data = DATA_W'(arb_weight);
         REG_PENDING_AGE: rd_data = pending_age;
-        REG_DEFAULT_MODE: rd_data = DATA_W'(staged[DEFAULT_INDEX].mode);
-        REG_DEFAULT_RATE_HIGH: rd_data = staged[DEFAULT_INDEX].rate_high;
-        REG_DEFAULT_RATE_LOW: rd_data = staged[DEFAULT_INDEX].rate_low;
+        REG_POLICY_ADDR0, REG_POLICY_ADDR0 + 12'h4, REG_POLICY_ADDR0 + 12'h8,
+        REG_POLICY_ADDR0 + 12'hC: begin
+          rd_data = staged_addr[ADDR_WORDS-1-int'(rd_addr[3:2])];
+        end
+        REG_POLICY_MATCH: rd_data = staged_match_word;
+        REG_POLICY_MODE: rd_data = DATA_W'(staged_mode);
+        REG_POLICY_RATE_HIGH: rd_data = DATA_W'(staged_rate_high);
+        REG_POLICY_RATE_LOW: rd_data = DATA_W'(staged_rate_low);
         REG_STASH_COUNT: rd_data = DATA_W'(filter_status.stash_count);
         REG_FILTER_COUNT: rd_data = DATA_W'(filter_status.occupancy);
         default: rd_data = '0;
@@ -466,11 +407,11 @@ module wt_regs #(
   assert property (@(posedge clk) disable iff (!rst_n) flow_commit_start |-> !wr_ready);
   a_refused_changes_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flow_commit_hit && flow_commit_refused && !flush_req_valid |=> $stable(
+      flow_commit_hit && policy_can_proxy && !flush_req_valid |=> $stable(
       flow_key
   ) && !flush_req_valid);
-  a_default_match_unused :
+  a_policy_commit_index :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !active[DEFAULT_INDEX].valid && !staged[DEFAULT_INDEX].valid);
+      policy_commit_valid |-> policy_commit.index <= INDEX_W'(DEFAULT_INDEX));
 
 endmodule

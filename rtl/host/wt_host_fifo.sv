@@ -200,15 +200,8 @@ module wt_host_fifo #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) events <= '0;
     else begin
-      events.fwd_pass      <= admit && (fwd_meta.class_id == CLASS_PASS);
-      events.fwd_exception <= admit && (fwd_meta.class_id == CLASS_EXCEPTION);
-      events.fwd_hit       <= admit && (fwd_meta.class_id == CLASS_HIT);
-      events.fwd_pending   <= admit && (fwd_meta.class_id == CLASS_PENDING);
-      events.fwd_tagged    <= admit && (fwd_meta.class_id == CLASS_TAGGED);
-      events.fwd_grace     <= admit && (fwd_meta.class_id == CLASS_GRACE);
-      events.fwd_monitor   <= admit && (fwd_meta.class_id == CLASS_MONITOR);
-      events.host_cut      <= accept && over;
-      events.host_drop     <= start && !room;
+      events.fwd_frame <= admit;
+      events.host_drop <= start && !room;
     end
   end
 

@@ -229,29 +229,7 @@ module wt_verdict #(
       .syn_status     (syn_status)
   );
 
-  // status counters
-  logic ip_csum_error;
-  logic tcp_csum_error;
-  logic mac_error;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ip_csum_error <= 1'b0;
-      tcp_csum_error <= 1'b0;
-      mac_error <= 1'b0;
-    end else begin
-      ip_csum_error <= status_valid && status.ip_checked && status.ip_bad;
-      tcp_csum_error <= status_valid && status.tcp_checked && status.tcp_bad;
-      mac_error <= status_valid && status.mac_error;
-    end
-  end
-
-  always_comb begin
-    events = decision_events;
-    events.ip_csum_error = ip_csum_error;
-    events.tcp_csum_error = tcp_csum_error;
-    events.mac_error = mac_error;
-  end
+  assign events = decision_events;
 
   // unit contracts
   a_beats_before_hdr :

@@ -61,7 +61,6 @@ module wt_verdict_classify #(
     column_e column;
     logic settled;
     result_t early;
-    logic reaches_hit_row;
     logic ack;
     logic rst;
     logic check;
@@ -98,7 +97,6 @@ module wt_verdict_classify #(
     frame_s0.rst = rst;
     frame_s0.grace = probe_policy.grace;
     frame_s0.check = probe_hdr.is_tcp && ack && !syn && !rst;
-    frame_s0.reaches_hit_row = probe_hdr.is_tcp && !malformed && !syn;
     frame_s0.policy_index = matched ? probe_policy.index : UNMATCHED_INDEX;
 
     // frames outside the policy table behave as in mode off
@@ -201,9 +199,6 @@ module wt_verdict_classify #(
   // decision and counter events
   decision_t decision_next;
   events_t events_next;
-  logic counted_row;
-
-  assign counted_row = valid_s2 && frame_s2.column != COLUMN_OFF && frame_s2.reaches_hit_row;
 
   always_comb begin
     decision_next = '0;
@@ -226,13 +221,6 @@ module wt_verdict_classify #(
       events_next.drop_syn_flags = (chosen.drop == DROP_SYN_FLAGS);
       events_next.drop_no_cookie = (chosen.drop == DROP_NO_COOKIE);
     end
-    events_next.filter_hit = counted_row && hit_s2;
-    events_next.cookie_valid = counted_row && frame_s2.ack && !frame_s2.rst && cookie_s2.valid;
-    events_next.cookie_invalid = counted_row && frame_s2.ack && !frame_s2.rst && !cookie_s2.valid;
-    events_next.monitor_would_answer = valid_s2 && frame_s2.column == COLUMN_MONITOR &&
-        engaged.action == ACT_ANSWER;
-    events_next.monitor_would_drop = valid_s2 && frame_s2.column == COLUMN_MONITOR &&
-        engaged.action == ACT_DROP;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
