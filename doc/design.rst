@@ -132,12 +132,54 @@ grants at frame boundaries with a two-entry skid buffer in front of MAC TX.
 Register unit
 ~~~~~~~~~~~~~
 
-The AXI4-Lite slave serves reads and writes independently. Policy entries
-are staged and copied to the active table in one cycle. The policy match
-compares all 16 active entries in parallel in its first stage, picks the
-lowest match in the second and reads and updates that entry's rate meter in
-the third, so the answer leaves 4 cycles after the request. Each entry
-builds one 32-bit prefix mask, and each address word takes all bits, that
-mask or nothing. A meter keeps the cycle its grace period ends and compares
-it with a shared free-running count, instead of counting down. Counters are
-64 bits with the carry into the upper half registered.
+The AXI4-Lite slave holds one write and one read at a time, so reads and
+writes run independently and a write or read finishes every two cycles. The
+register file keeps the settings, the key shadows and the one policy staging
+entry. A ``POLICY_COMMIT`` write leaves the register file as a one-cycle
+pulse that carries the index and the whole staging entry, and the policy
+match writes it into the active table on the same edge. The flow-key commit
+is the one write that can take longer, because it holds its response until
+the host unit has taken the flush.
+
+The active table (16 entries of address, prefix length, IP version, port,
+any-port bit, valid bit and mode) sits in flops, because every frame
+compares all of it. The compare runs in the cycle the request arrives, with
+one 32-bit prefix mask per entry and each address word taking all bits, that
+mask or nothing. The modes are captured in the same cycle, so a frame sees
+each entry wholly before or wholly after a commit. The next stage picks the
+lowest match. With unknown ports it first looks among the address matches
+that are engaged, and it takes the meter's next engaged state into account,
+so a frame one stage behind an engaging SYN picks with the same state that
+its own meter read will show. The third stage reads and updates the
+winner's meter, and one more register stage gives the fixed latency of 4.
+
+The 17 meters (16 entries and the default) share one saturating increment
+and one ``RATE_HIGH`` compare, because only the winner of the frame in the
+meter stage counts in a cycle. Every meter has its own ``RATE_LOW`` compare
+for the window end, which is the timer running out or the cycle after a
+``RATE_WINDOW`` write. The compare takes in a SYN counted in that cycle, so
+an entry that passes ``RATE_HIGH`` in the last cycle of a window with
+``RATE_LOW`` at or above ``RATE_HIGH`` ends the cycle idle. The grace period
+is a 16-bit count of the window ends still to pass, loaded with
+``GRACE_WINDOWS`` when the entry engages and cleared when it disengages.
+The count can also pass ``RATE_HIGH`` when a commit keeps the meter and
+lowers the threshold, so the meter of the committed index is compared once
+more in the cycle after the commit, with its own small select, and engages
+there.
+
+A commit keeps the meter when the new match fields and mode equal those of
+the entry it replaces. The old entry is picked with a one-hot select over
+the 16 entries and compared with the staging entry in the commit cycle.
+
+The ten counters are 64 bits wide, with a 32-bit low half, a registered
+carry and a 32-bit high half. The value at any cycle is the high half plus
+the pending carry, followed by the low half, so a ``COUNTER_LO`` read
+captures that sum for ``COUNTER_HI`` and a read in the cycle just after the
+low half wraps still returns a consistent pair.
+
+Most of the unit is flops. ASAP7 has no enable flop, so each register that
+holds its value costs a flop and a multiplexer. The active table and the
+thresholds are about 3,300 such bits and the match compare another 2,000
+XOR gates. The thresholds are read only for the winner and could sit in a
+RAM, but ``wt_ram_1r1w`` keeps arrays of 4,096 bits or less in flops, so a
+RAM gains nothing at this size.

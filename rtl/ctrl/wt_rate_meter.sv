@@ -1,9 +1,9 @@
 // SYN rate meters of the policy entries and the default
 //
 // Every meter counts the SYNs of its index in a common window of RATE_WINDOW
-// cycles, saturating at 24 bits. A threshold-mode meter engages when a
-// counted SYN takes its count past RATE_HIGH and disengages at the end of a
-// window whose count stayed at or below RATE_LOW. Only one meter counts in a
+// cycles, saturating at 24 bits. A threshold-mode meter engages when its
+// count passes RATE_HIGH and disengages at the end of a window whose count
+// stayed at or below RATE_LOW. Only one meter counts in a
 // cycle, so the increment and the high compare are shared, and the grace
 // period is a per-meter count of the window ends still to pass.
 module wt_rate_meter #(
@@ -79,6 +79,29 @@ module wt_rate_meter #(
   assign hit_next = hit_saturated ? hit_value : hit_value + RATE_W'(1);
   assign hit_exceeds = hit_value >= hit_limit && hit_limit != RATE_MAX;
 
+  // A commit that keeps the meter can lower RATE_HIGH below the count, so the
+  // kept meter is compared once more in the cycle after the commit.
+  logic [METERS-1:0] recheck;
+  logic [RATE_W-1:0] recheck_value;
+  logic [RATE_W-1:0] recheck_limit;
+  logic recheck_exceeds;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) recheck <= '0;
+    else recheck <= (commit_valid && !commit_clear) ? commit_select : '0;
+  end
+
+  always_comb begin
+    recheck_value = '0;
+    recheck_limit = '0;
+    for (int m = 0; m < METERS; m++) begin
+      recheck_value |= count[m] & {RATE_W{recheck[m]}};
+      recheck_limit |= rate_high[m] & {RATE_W{recheck[m]}};
+    end
+  end
+
+  assign recheck_exceeds = recheck_value > recheck_limit;
+
   // per meter decisions, the SYN counted in the last cycle of a window is part of it
   logic [METERS-1:0] counting;
   logic [METERS-1:0] rising;
@@ -91,7 +114,8 @@ module wt_rate_meter #(
       grace_open[m] = grace_left[m] != '0;
       counting[m] = hit_valid && hit_count && hit_select[m];
       rising[m] = counting[m] && !hit_saturated;
-      engaging[m] = counting[m] && hit_exceeds && threshold_mode[m] && !engaged[m];
+      engaging[m] = ((counting[m] && hit_exceeds) || (recheck[m] && recheck_exceeds))
+          && threshold_mode[m] && !engaged[m];
       quiet[m] = {rate_low[m], 1'b0} >= {count[m], rising[m]};
       clearing[m] = commit_valid && commit_select[m] && commit_clear;
 
