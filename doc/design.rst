@@ -163,9 +163,9 @@ an entry that passes ``RATE_HIGH`` in the last cycle of a window with
 is a 16-bit count of the window ends still to pass, loaded with
 ``GRACE_WINDOWS`` when the entry engages and cleared when it disengages.
 The count can also pass ``RATE_HIGH`` when a commit keeps the meter and
-lowers the threshold, so the meter of the committed index is compared once
-more in the cycle after the commit, with its own small select, and engages
-there.
+lowers the threshold. The count of the committed index is then compared
+with the new threshold in the commit cycle, and the entry engages in the
+next cycle unless a window end has cleared the count.
 
 A commit keeps the meter when the new match fields and mode equal those of
 the entry it replaces. The old entry is picked with a one-hot select over

@@ -113,8 +113,8 @@ module wt_ctrl_tb;
   endfunction
 
   // AXI4-Lite master, address and data in the same cycle
-  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
-                           input logic [3:0] strb, output logic [1:0] resp);
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           output logic [1:0] resp);
     s_axil_awvalid <= 1'b1;
     s_axil_awaddr  <= addr;
     s_axil_wvalid  <= 1'b1;
@@ -150,16 +150,16 @@ module wt_ctrl_tb;
 
   task automatic read_expect(input logic [11:0] addr, input logic [31:0] expected);
     logic [31:0] data;
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     reg_read(addr, data, resp);
     expect_equal($sformatf("read response at 0x%03h", addr), resp, OKAY);
     expect_equal($sformatf("read data at 0x%03h", addr), data, expected);
   endtask
 
   // staging entry, then a commit into one index
-  task automatic stage(input bit ip6, input logic [127:0] address, input int prefix,
-                       input int port, input logic [1:0] mode, input logic [23:0] high,
-                       input logic [23:0] low, input bit valid = 1'b1);
+  task automatic stage(input bit ip6, input logic [127:0] address, input int prefix, input int port,
+                       input logic [1:0] mode, input logic [23:0] high, input logic [23:0] low,
+                       input bit valid = 1'b1);
     logic [31:0] match;
     match = 32'(prefix);
     match[MATCH_IP6] = ip6;
@@ -198,8 +198,8 @@ module wt_ctrl_tb;
   endtask
 
   task automatic query_expect(string what, input bit ip6, input logic [127:0] address,
-                              input bit ports_known, input int port, input bit syn,
-                              input int index, input int engaged = -1, input int grace = -1);
+                              input bit ports_known, input int port, input bit syn, input int index,
+                              input int engaged = -1, input int grace = -1);
     wt_policy_rsp_t rsp;
     query(ip6, address, ports_known, port, syn, rsp);
     expect_equal({what, ", index"}, rsp.index, index);
@@ -214,7 +214,7 @@ module wt_ctrl_tb;
   // the tests
   task automatic test_registers();
     logic [31:0] data;
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     read_expect(ID, 32'h5754_5350);
     read_expect(GRACE_WINDOWS, 32'h0);
     read_expect(POLICY_RATE_HIGH, 32'h00FF_FFFF);
@@ -253,20 +253,19 @@ module wt_ctrl_tb;
 
     commit(3);
     query_expect("IPv4 hit", 1'b0, ip4(32'h0A00_01FE), 1'b1, 443, 1'b0, 3, 1);
-    query_expect("IPv4 outside prefix", 1'b0, ip4(32'h0A00_0201), 1'b1, 443, 1'b0,
-                 DEFAULT_INDEX);
+    query_expect("IPv4 outside prefix", 1'b0, ip4(32'h0A00_0201), 1'b1, 443, 1'b0, DEFAULT_INDEX);
     query_expect("IPv4 other port", 1'b0, ip4(32'h0A00_0101), 1'b1, 80, 1'b0, DEFAULT_INDEX);
     query_expect("IPv4 unknown port", 1'b0, ip4(32'h0A00_0101), 1'b0, 80, 1'b0, 3);
     query_expect("IPv6 frame", 1'b1, ip4(32'h0A00_0101), 1'b1, 443, 1'b0, DEFAULT_INDEX);
 
     // IPv6 prefix ending inside a word, any port
-    stage(1'b1, 128'h2001_0DB8_1230_0000_0000_0000_0000_0000, 44, -1, MODE_MONITOR,
-          24'hFF_FFFF, 24'h0);
+    stage(1'b1, 128'h2001_0DB8_1230_0000_0000_0000_0000_0000, 44, -1, MODE_MONITOR, 24'hFF_FFFF,
+          24'h0);
     commit(1);
-    query_expect("IPv6 /44 hit", 1'b1, 128'h2001_0DB8_123F_FFFF_0000_0000_0000_0001, 1'b1, 7,
-                 1'b0, 1, 0);
-    query_expect("IPv6 /44 miss", 1'b1, 128'h2001_0DB8_1240_0000_0000_0000_0000_0001, 1'b1, 7,
-                 1'b0, DEFAULT_INDEX);
+    query_expect("IPv6 /44 hit", 1'b1, 128'h2001_0DB8_123F_FFFF_0000_0000_0000_0001, 1'b1, 7, 1'b0,
+                 1, 0);
+    query_expect("IPv6 /44 miss", 1'b1, 128'h2001_0DB8_1240_0000_0000_0000_0000_0001, 1'b1, 7, 1'b0,
+                 DEFAULT_INDEX);
 
     // prefix lengths above the address width are capped
     stage(1'b0, 128'h0A00_0109, 40, -1, MODE_MONITOR, 24'hFF_FFFF, 24'h0);
@@ -332,8 +331,7 @@ module wt_ctrl_tb;
     query_expect("first SYN", 1'b0, ip4(32'h0A00_0201), 1'b1, 443, 1'b1, 1, 0);
     query_expect("second SYN", 1'b0, ip4(32'h0A00_0201), 1'b1, 443, 1'b1, 1, 0);
     query_expect("unknown port, threshold engaged", 1'b0, ip4(32'h0A00_0201), 1'b0, 0, 1'b0, 1, 1);
-    query_expect("port 80 still goes to entry 0", 1'b0, ip4(32'h0A00_0201), 1'b1, 80, 1'b0, 0,
-                 0);
+    query_expect("port 80 still goes to entry 0", 1'b0, ip4(32'h0A00_0201), 1'b1, 80, 1'b0, 0, 0);
     stage(1'b0, 128'h0, 0, -1, MODE_OFF, 24'hFF_FFFF, 24'h0, 1'b0);
     commit(0);
     commit(1);
@@ -510,7 +508,7 @@ module wt_ctrl_tb;
   task automatic read_counter(input int k, output logic [63:0] value);
     logic [31:0] low;
     logic [31:0] high;
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     reg_read(COUNTER_BASE + 12'(8 * k), low, resp);
     expect_equal("COUNTER_LO response", resp, OKAY);
     reg_read(COUNTER_BASE + 12'(8 * k) + 12'h4, high, resp);
@@ -520,7 +518,7 @@ module wt_ctrl_tb;
 
   task automatic test_counters();
     logic [63:0] value;
-    logic [1:0] resp;
+    logic [ 1:0] resp;
     logic [31:0] data;
 
     // each counter counts its own events only

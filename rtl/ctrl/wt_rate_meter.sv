@@ -79,28 +79,25 @@ module wt_rate_meter #(
   assign hit_next = hit_saturated ? hit_value : hit_value + RATE_W'(1);
   assign hit_exceeds = hit_value >= hit_limit && hit_limit != RATE_MAX;
 
-  // A commit that keeps the meter can lower RATE_HIGH below the count, so the
-  // kept meter is compared once more in the cycle after the commit.
+  // A commit that keeps the meter can lower RATE_HIGH below the count. We
+  // compare the count with the new threshold in the commit cycle and engage in
+  // the next one, unless a window end clears the count in between.
   logic [METERS-1:0] recheck;
-  logic [RATE_W-1:0] recheck_value;
-  logic [RATE_W-1:0] recheck_limit;
-  logic recheck_exceeds;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) recheck <= '0;
-    else recheck <= (commit_valid && !commit_clear) ? commit_select : '0;
-  end
+  logic [RATE_W-1:0] commit_count;
 
   always_comb begin
-    recheck_value = '0;
-    recheck_limit = '0;
+    commit_count = '0;
     for (int m = 0; m < METERS; m++) begin
-      recheck_value |= count[m] & {RATE_W{recheck[m]}};
-      recheck_limit |= rate_high[m] & {RATE_W{recheck[m]}};
+      commit_count |= count[m] & {RATE_W{commit_select[m]}};
     end
   end
 
-  assign recheck_exceeds = recheck_value > recheck_limit;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) recheck <= '0;
+    else if (commit_valid && !commit_clear && !window_end && commit_count > commit_rates.high)
+      recheck <= commit_select;
+    else recheck <= '0;
+  end
 
   // per meter decisions, the SYN counted in the last cycle of a window is part of it
   logic [METERS-1:0] counting;
@@ -114,7 +111,7 @@ module wt_rate_meter #(
       grace_open[m] = grace_left[m] != '0;
       counting[m] = hit_valid && hit_count && hit_select[m];
       rising[m] = counting[m] && !hit_saturated;
-      engaging[m] = ((counting[m] && hit_exceeds) || (recheck[m] && recheck_exceeds))
+      engaging[m] = ((counting[m] && hit_exceeds) || recheck[m])
           && threshold_mode[m] && !engaged[m];
       quiet[m] = {rate_low[m], 1'b0} >= {count[m], rising[m]};
       clearing[m] = commit_valid && commit_select[m] && commit_clear;
