@@ -566,6 +566,63 @@ module wt_ctrl_tb;
     end
   endtask
 
+  // reset in the middle of requests and register traffic, then an access in
+  // the first cycle after it, and no response for a request cut by the reset
+  task automatic test_reset();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    logic [63:0] value;
+    stage(1'b0, 128'h0A00_0500, 24, -1, MODE_PROXY, 24'd7, 24'd3);
+    commit(7);
+    write_ok(GRACE_WINDOWS, 32'd9);
+    event_bits <= '1;
+    for (int i = 0; i < 12; i++) begin
+      policy_req_valid <= i < 6;
+      policy_req.ip6 <= 1'b0;
+      policy_req.dst_addr <= ip4(32'h0A00_0501);
+      policy_req.port_valid <= 1'b1;
+      policy_req.dst_port <= 16'd1;
+      policy_req.count_syn <= 1'b1;
+      if (i == 3) begin
+        s_axil_awvalid <= 1'b1;
+        s_axil_awaddr  <= POLICY_RATE_LOW;
+        s_axil_wvalid  <= 1'b1;
+        s_axil_wdata   <= 32'h55;
+        s_axil_wstrb   <= 4'hF;
+      end
+      if (i == 5) rst_n <= 1'b0;
+      if (i == 7) begin
+        rst_n <= 1'b1;
+        s_axil_awvalid <= 1'b0;
+        s_axil_wvalid <= 1'b0;
+        event_bits <= '0;
+      end
+      @(posedge clk);
+      #1;
+      if (!rst_n && (policy_rsp_valid || s_axil_bvalid || s_axil_awready || s_axil_arready)) begin
+        fail("a port is active in reset");
+      end
+    end
+    policy_req_valid <= 1'b0;
+
+    // first cycle after reset
+    fork
+      reg_read(POLICY_RATE_HIGH, data, resp);
+      repeat (L_POLICY + 1) begin
+        @(posedge clk);
+        #1;
+        if (policy_rsp_valid) fail("a response across reset");
+      end
+    join
+    expect_equal("RATE_HIGH after reset", data, 32'h00FF_FFFF);
+    expect_equal("RATE_HIGH response after reset", resp, OKAY);
+    read_expect(POLICY_RATE_LOW, 32'h0);
+    read_expect(GRACE_WINDOWS, 32'h0);
+    read_counter(0, value);
+    expect_equal("RX_FRAMES after reset", value, 0);
+    query_expect("table after reset", 1'b0, ip4(32'h0A00_0501), 1'b1, 1, 1'b0, DEFAULT_INDEX, 0, 0);
+  endtask
+
   initial begin
     clk = 1'b0;
     rst_n = 1'b0;
@@ -594,6 +651,7 @@ module wt_ctrl_tb;
     test_meter();
     test_short_windows();
     test_counters();
+    test_reset();
 
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
