@@ -135,11 +135,13 @@ Register unit
 The AXI4-Lite slave holds one write and one read at a time, so reads and
 writes run independently and a write or read finishes every two cycles. The
 register file keeps the settings, the key shadows and the one policy staging
-entry. A ``POLICY_COMMIT`` write leaves the register file as a one-cycle
-pulse that carries the index and the whole staging entry, and the policy
-match writes it into the active table on the same edge. The flow-key commit
-is the one write that can take longer, because it holds its response until
-the host unit has taken the flush.
+entry. A ``POLICY_COMMIT`` write leaves the register file one cycle later,
+while its response is out, as a pulse that carries the index and the whole
+staging entry, and the policy match writes it into the active table on that
+edge. The next write cannot finish before the response is taken, so the
+staging entry needs no copy of its own. The flow-key commit is the one
+write that can take longer, because it holds its response until the host
+unit has taken the flush.
 
 The active table (16 entries of address, prefix length, IP version, port,
 any-port bit, valid bit and mode) sits in flops, because every frame
@@ -182,4 +184,6 @@ holds its value costs a flop and a multiplexer. The active table and the
 thresholds are about 3,300 such bits and the match compare another 2,000
 XOR gates. The thresholds are read only for the winner and could sit in a
 RAM, but ``wt_ram_1r1w`` keeps arrays of 4,096 bits or less in flops, so a
-RAM gains nothing at this size.
+RAM gains nothing at this size. In ``make synth-cells`` run on the unit
+alone it comes to about 40,700 cells, 6,500 of them flops, and the policy
+match with its meters is 29,200 of those.
