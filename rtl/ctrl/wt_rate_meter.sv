@@ -3,9 +3,9 @@
 // Every meter counts the SYNs of its index in a common window of RATE_WINDOW
 // cycles, saturating at 24 bits. A threshold-mode meter engages when its
 // count passes RATE_HIGH and disengages at the end of a window whose count
-// stayed at or below RATE_LOW. Only one meter counts in a
-// cycle, so the increment and the high compare are shared, and the grace
-// period is a per-meter count of the window ends still to pass.
+// stayed at or below RATE_LOW. Only one meter counts in a cycle, so the
+// increment and the high compare are shared, and the grace period is a
+// per-meter count of the window ends still to pass.
 module wt_rate_meter #(
     parameter  int unsigned METERS  = wt_synp_pkg::POLICY_ENTRIES + 1,
     parameter  type         rates_t = wt_ctrl_pkg::wt_policy_rates_t,
