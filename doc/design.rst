@@ -135,11 +135,11 @@ Register unit
 The AXI4-Lite slave holds one write and one read at a time, so reads and
 writes run independently and a write or read finishes every two cycles. The
 register file keeps the settings, the key shadows and the one policy staging
-entry. A ``POLICY_COMMIT`` write leaves the register file one cycle later,
-while its response is out, as a pulse that carries the index and the whole
-staging entry, and the policy match writes it into the active table on that
-edge. The next write cannot finish before the response is taken, so the
-staging entry needs no copy of its own. The flow-key commit is the one
+entry. A ``POLICY_COMMIT`` write leaves the register file as a pulse that
+carries the index and the whole staging entry. The policy match writes it
+into the active table one cycle later, while the write response is out. The
+next write cannot finish before that response is taken, so the staging
+entry needs no copy of its own. The flow-key commit is the one
 write that can take longer, because it holds its response until the host
 unit has taken the flush.
 
@@ -171,7 +171,10 @@ next cycle unless a window end has cleared the count.
 
 A commit keeps the meter when the new match fields and mode equal those of
 the entry it replaces. The old entry is picked with a one-hot select over
-the 16 entries and compared with the staging entry in the commit cycle.
+the 16 entries and compared with the staging entry in the cycle of the
+register write, and the result is registered with the select. Doing the
+compare in the same cycle as the table write cost about 1,500 more cells,
+because it then lay on one path with the meter update and the pick.
 
 The ten counters are 64 bits wide, with a 32-bit low half, a registered
 carry and a 32-bit high half. The value at any cycle is the high half plus
@@ -185,5 +188,5 @@ thresholds are about 3,300 such bits and the match compare another 2,000
 XOR gates. The thresholds are read only for the winner and could sit in a
 RAM, but ``wt_ram_1r1w`` keeps arrays of 4,096 bits or less in flops, so a
 RAM gains nothing at this size. In ``make synth-cells`` run on the unit
-alone it comes to about 40,700 cells, 6,500 of them flops, and the policy
-match with its meters is 29,200 of those.
+alone it comes to about 39,200 cells, 6,500 of them flops, and the policy
+match with its meters is 27,700 of those.

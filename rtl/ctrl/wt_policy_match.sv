@@ -5,8 +5,8 @@
 // next stage picks the winner, preferring an engaged entry when the ports are
 // unknown, and the third reads and updates that index's rate meter. The
 // response leaves exactly L_POLICY cycles after the request. A commit writes
-// one entry in one cycle and clears its meter when a match field or the mode
-// changes.
+// one entry in one cycle, the cycle after its register write, and clears its
+// meter when a match field or the mode changes.
 module wt_policy_match #(
     parameter type policy_req_t = wt_synp_pkg::wt_policy_req_t,
     parameter type policy_rsp_t = wt_synp_pkg::wt_policy_rsp_t,
@@ -68,12 +68,12 @@ module wt_policy_match #(
   wt_policy_match_t [ENTRIES-1:0] entry;
   logic [ENTRIES-1:0] entry_valid;
   wt_mode_e default_mode;
-  logic [METERS-1:0] commit_select;
-  logic commit_clear;
+  logic [METERS-1:0] request_select;
+  logic request_clear;
 
   always_comb begin
     for (int e = 0; e < METERS; e++) begin
-      commit_select[e] = policy_commit.index == INDEX_W'(e);
+      request_select[e] = policy_commit.index == INDEX_W'(e);
     end
   end
 
@@ -84,10 +84,31 @@ module wt_policy_match #(
   always_comb begin
     replaced = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      replaced |= entry[e] & {$bits(wt_policy_match_t) {commit_select[e]}};
+      replaced |= entry[e] & {$bits(wt_policy_match_t) {request_select[e]}};
     end
-    if (commit_select[DEFAULT_INDEX]) commit_clear = policy_commit.entry.mode != default_mode;
-    else commit_clear = policy_commit.entry != replaced;
+    if (request_select[DEFAULT_INDEX]) request_clear = policy_commit.entry.mode != default_mode;
+    else request_clear = policy_commit.entry != replaced;
+  end
+
+  // The commit is applied in the cycle after its write, while the response is
+  // out. The staging entry cannot change before the next write, which waits
+  // for that response, so only the select and the compare are registered.
+  logic commit_valid;
+  logic [METERS-1:0] commit_select;
+  logic commit_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_valid  <= 1'b0;
+      commit_select <= '0;
+      commit_clear  <= 1'b0;
+    end else begin
+      commit_valid <= policy_commit_valid;
+      if (policy_commit_valid) begin
+        commit_select <= request_select;
+        commit_clear  <= request_clear;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,7 +116,7 @@ module wt_policy_match #(
       entry <= '0;
       entry_valid <= '0;
       default_mode <= MODE_OFF;
-    end else if (policy_commit_valid) begin
+    end else if (commit_valid) begin
       for (int e = 0; e < ENTRIES; e++) begin
         if (commit_select[e]) begin
           entry[e] <= policy_commit.entry;
@@ -226,7 +247,7 @@ module wt_policy_match #(
       .rate_window   (rate_window),
       .window_restart(window_restart),
       .grace_windows (grace_windows),
-      .commit_valid  (policy_commit_valid),
+      .commit_valid  (commit_valid),
       .commit_select (commit_select),
       .commit_rates  (policy_commit.rates),
       .commit_clear  (commit_clear),
@@ -276,7 +297,12 @@ module wt_policy_match #(
       policy_rsp_valid && policy_rsp.grace |-> policy_rsp.engaged);
   a_commit_index :
   assert property (@(posedge clk) disable iff (!rst_n) policy_commit_valid |-> $onehot(
-      commit_select
+      request_select
+  ));
+  a_commit_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      policy_commit_valid |=> commit_valid && commit_select == $past(
+      request_select
   ));
 
 endmodule

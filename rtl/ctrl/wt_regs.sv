@@ -327,24 +327,12 @@ module wt_regs #(
     end
   end
 
-  // The commit leaves one cycle after its write, while its response is out.
-  // The staging entry cannot change before the next write, which waits for
-  // that response, so only the index is registered.
-  logic [INDEX_W-1:0] policy_commit_index;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      policy_commit_valid <= 1'b0;
-      policy_commit_index <= '0;
-    end else begin
-      policy_commit_valid <= wr_fire && policy_commit_hit;
-      if (wr_fire && policy_commit_hit) policy_commit_index <= INDEX_W'(policy_commit_field);
-    end
-  end
+  // commit names the index in byte 0
+  assign policy_commit_valid = wr_fire && policy_commit_hit;
 
   always_comb begin
     policy_commit = '0;
-    policy_commit.index = policy_commit_index;
+    policy_commit.index = INDEX_W'(policy_commit_field);
     policy_commit.entry.addr = staged_addr;
     policy_commit.entry.prefix_len = staged_prefix_len;
     policy_commit.entry.ip6 = staged_ip6;
@@ -422,8 +410,8 @@ module wt_regs #(
       flow_commit_hit && policy_can_proxy && !flush_req_valid |=> $stable(
       flow_key
   ) && !flush_req_valid);
-  a_staging_stable_in_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) policy_commit_valid |-> !wr_fire);
+  a_staging_stable_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) policy_commit_valid |=> !wr_fire);
   a_policy_commit_index :
   assert property (@(posedge clk) disable iff (!rst_n)
       policy_commit_valid |-> policy_commit.index <= INDEX_W'(DEFAULT_INDEX));
