@@ -566,6 +566,91 @@ module wt_ctrl_tb;
     end
   endtask
 
+  // random entries and frames against a model of the match rules, with modes
+  // that do not meter, so engaged means always proxy
+  typedef struct {
+    bit valid;
+    bit ip6;
+    logic [127:0] address;
+    int prefix;
+    int port;
+    logic [1:0] mode;
+  } model_entry_t;
+
+  model_entry_t model[16];
+
+  function automatic bit model_address_match(model_entry_t entry, bit ip6, logic [127:0] address);
+    int bits;
+    logic [127:0] mask;
+    if (!entry.valid || entry.ip6 != ip6) return 1'b0;
+    bits = entry.ip6 ? (entry.prefix > 128 ? 128 : entry.prefix) :
+        96 + (entry.prefix > 32 ? 32 : entry.prefix);
+    mask = (bits == 0) ? '0 : ~(128'h0) << (128 - bits);
+    // IPv4 entries compare the address in ADDR3 with the mapped frame address
+    if (!entry.ip6) return ((address ^ {80'h0, 16'hFFFF, entry.address[31:0]}) & mask) == '0;
+    return ((address ^ entry.address) & mask) == '0;
+  endfunction
+
+  function automatic int model_pick(bit ip6, logic [127:0] address, bit ports_known, int port);
+    int address_first = -1;
+    for (int e = 0; e < 16; e++) begin
+      if (!model_address_match(model[e], ip6, address)) continue;
+      if (ports_known) begin
+        if (model[e].port < 0 || model[e].port == port) return e;
+      end else begin
+        if (model[e].mode == MODE_PROXY) return e;
+        if (address_first < 0) address_first = e;
+      end
+    end
+    return (address_first < 0) ? DEFAULT_INDEX : address_first;
+  endfunction
+
+  task automatic test_random_match();
+    int pool_port[3] = '{80, 443, 22};
+    logic [1:0] modes[3] = '{MODE_OFF, MODE_MONITOR, MODE_PROXY};
+    int hits = 0;
+    int unknown_hits = 0;
+    void'($urandom(7));
+    for (int e = 0; e < 16; e++) model[e] = '{default: 0};
+    for (int round = 0; round < 150; round++) begin
+      int index = $urandom_range(15);
+      model_entry_t entry;
+      entry.valid = $urandom_range(9) < 8;
+      entry.ip6 = 1'($urandom_range(1));
+      entry.address = entry.ip6 ? {32'h2001_0DB8, 8'($urandom_range(3)), 88'($urandom())} :
+          {$urandom(), $urandom(), $urandom(), 8'h0A, 8'($urandom_range(3)), 16'($urandom())};
+      entry.prefix = entry.ip6 ? $urandom_range(140) : $urandom_range(40);
+      entry.port = ($urandom_range(2) == 0) ? -1 : pool_port[$urandom_range(1)];
+      entry.mode = modes[$urandom_range(2)];
+      stage(entry.ip6, entry.address, entry.prefix, entry.port, entry.mode, 24'hFF_FFFF, 24'h0,
+            entry.valid);
+      commit(index);
+      model[index] = entry;
+      for (int q = 0; q < 8; q++) begin
+        bit ip6 = 1'($urandom_range(1));
+        logic [127:0] address;
+        bit known = $urandom_range(3) != 0;
+        int port = pool_port[$urandom_range(2)];
+        int expected;
+        wt_policy_rsp_t rsp;
+        address = ip6 ? {32'h2001_0DB8, 8'($urandom_range(3)), 88'($urandom())} :
+            ip4({8'h0A, 8'($urandom_range(3)), 16'($urandom())});
+        expected = model_pick(ip6, address, known, port);
+        if (expected != DEFAULT_INDEX) hits++;
+        if (expected != DEFAULT_INDEX && !known) unknown_hits++;
+        query(ip6, address, known, port, 1'b0, rsp);
+        expect_equal($sformatf("random round %0d query %0d index", round, q), rsp.index, expected);
+        expect_equal($sformatf("random round %0d query %0d engaged", round, q), rsp.engaged,
+                     expected != DEFAULT_INDEX && model[expected].mode == MODE_PROXY);
+      end
+    end
+    $display("random match: %0d of 1200 frames matched an entry, %0d with unknown ports", hits,
+             unknown_hits);
+    if (hits < 200 || unknown_hits < 50) fail("random frames rarely match");
+    stage(1'b0, 128'h0, 0, -1, MODE_OFF, 24'hFF_FFFF, 24'h0, 1'b0);
+    for (int e = 0; e < 16; e++) commit(e);
+  endtask
+
   // reset in the middle of requests and register traffic, then an access in
   // the first cycle after it, and no response for a request cut by the reset
   task automatic test_reset();
@@ -651,6 +736,7 @@ module wt_ctrl_tb;
     test_meter();
     test_short_windows();
     test_counters();
+    test_random_match();
     test_reset();
 
     if (errors == 0) $display("PASS");
