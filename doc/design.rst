@@ -139,9 +139,9 @@ entry. A ``POLICY_COMMIT`` write leaves the register file as a pulse that
 carries the index and the whole staging entry. The policy match writes it
 into the active table one cycle later, while the write response is out. The
 next write cannot finish before that response is taken, so the staging
-entry needs no copy of its own. The flow-key commit is the one
-write that can take longer, because it holds its response until the host
-unit has taken the flush.
+entry needs no copy of its own. The flow-key commit is the one write that
+can take longer, because it holds its response until the host unit has
+taken the flush.
 
 The active table (16 entries of address, prefix length, IP version, port,
 any-port bit, valid bit and mode) sits in flops, because every frame
