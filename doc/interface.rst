@@ -388,9 +388,11 @@ that are TCP with SYN set and ACK, RST and FIN clear (malformed ones
 included), or exceptions that are possibly a SYN, whatever the entry's
 mode. The count is 24 bits wide and stops at its maximum. The rate window is
 ``RATE_WINDOW`` cycles, common to all meters. Only an entry in threshold
-mode engages. An idle entry engages in the cycle its count in the current
-window exceeds its ``RATE_HIGH``, and an engaged entry disengages at the end
-of a window whose count is at or below its ``RATE_LOW``. A frame sees the
+mode engages. An idle entry engages in the cycle a counted SYN makes its
+count in the current window exceed its ``RATE_HIGH``, and an engaged entry
+disengages at the end of a window whose count is at or below its
+``RATE_LOW``. A ``RATE_HIGH`` lowered below the current count therefore
+engages the entry at its next counted SYN. A frame sees the
 meter as it was before its own SYN is counted. A ``RATE_HIGH`` of 0xFFFFFF
 never engages. When an entry would engage and disengage in the same cycle
 (a ``RATE_LOW`` at or above ``RATE_HIGH``, with the count passing
@@ -408,10 +410,11 @@ entry engages. An entry that disengages ends its grace period. The grace
 period forwards every non-SYN miss of the service, spoofed ACKs included, so
 the host agent sets it to the longest handshake round trip it wants to
 protect, and it is 0 after reset. Meter state (count, engaged, grace)
-belongs to the entry index. A commit that changes only the thresholds or
-the valid bit of an entry keeps it. A commit that changes the address,
-prefix length, IP version, port, any-port bit or mode clears it, so a
-reused index starts idle with a count of 0. The host agent must
+belongs to the entry index. A commit with ``KEEP_METER`` set keeps it, and
+any other commit clears it, so the entry starts idle with a count of 0.
+Software sets ``KEEP_METER`` only when it changes the thresholds or the
+valid bit of the same service, and clears it when an index is given to
+another service or changes mode. The host agent must
 insert connections that were established while a threshold entry was idle,
 or their segments are dropped once it engages.
 
@@ -508,18 +511,30 @@ The pending table covers the gap between a tagged ACK and the host agent's
 insert. It has 32 entries of bucket pair and fingerprint. A TAGGED frame
 writes an entry at the verdict stage, and a frame at the verdict stage one
 cycle later already sees it. A frame hits when an entry shares its bucket
-pair and fingerprint. An entry is removed:
+pair and fingerprint. A frame that finds an entry is PENDING and never
+TAGGED, so the table holds each bucket pair and fingerprint at most once.
+An entry is removed:
 
-* ``PENDING_AGE`` cycles after it was written (0 acts as 1),
+* when it has aged out, as below,
 * 32 cycles after a successful insert of the same bucket pair and
   fingerprint writes the filter, so that a segment whose filter read came
-  just before that write still finds the entry at its verdict,
+  just before that write still finds the entry at its verdict (an entry
+  written more than one cycle after the filter write is not removed by it),
 * when a flush completes, or
-* when 32 newer entries have been written, because a new entry always
-  takes the place of the oldest one written.
+* when 32 newer entries have been written, because entries are written in
+  a ring and a new entry always takes the place of the oldest one written.
 
-A TAGGED frame whose entry already exists writes a new entry and removes
-the old one, which renews its age.
+Ages are counted in ticks of T = ceil(``PENDING_AGE`` / 4) cycles (a
+``PENDING_AGE`` of 0 acts as 1), common to all entries. An entry ages out at
+the fifth tick after the cycle it was written in. A frame at the verdict
+stage k cycles after the TAGGED frame therefore sees the entry whenever
+1 <= k <= 4T, and never when k > 5T. Because 4T is at least
+``PENDING_AGE``, an entry lives at least ``PENDING_AGE`` cycles and at most
+``PENDING_AGE`` + T + 3. For example, the reset value 425,000 gives
+T = 106,250, so a segment up to 425,000 cycles behind its ACK always finds
+the entry and one more than 531,250 cycles behind never does. Entries
+written in the first two cycles after ``PENDING_AGE`` changes, and older
+ones, may count ticks of the old length.
 
 Host metadata
 ~~~~~~~~~~~~~
@@ -878,9 +893,9 @@ zero. Keys read as zero.
      - POLICY_COMMIT
      - WO
      - 
-     - [7:0] entry index, 0 to 15, or 16 for the default. Copies the
-       staging entry into that entry in one cycle. A value above 16 is
-       refused with SLVERR.
+     - [7:0] entry index, 0 to 15, or 16 for the default, [8] KEEP_METER.
+       Copies the staging entry into that entry in one cycle. An index
+       above 16 is refused with SLVERR.
    * - 0x200
      - POLICY_ADDR0
      - RW
@@ -950,8 +965,9 @@ values above. A write to ``EPOCH_PRESCALE``,
 ``EPOCH_LENGTH`` or ``RATE_WINDOW`` restarts that timer in the next cycle.
 ``FLOW_KEY_COMMIT`` acts on any write whatever its ``wstrb``.
 ``POLICY_COMMIT`` and ``KEY_COMMIT`` act only when ``wstrb[0]`` is set and
-take their field from byte 0; with ``wstrb[0]`` low they change nothing and
-return OKAY. A ``KEY_COMMIT`` in the cycle
+take their index or arm bits from byte 0, and ``POLICY_COMMIT`` takes
+``KEEP_METER`` from bit 8 as written (0 when ``wstrb[1]`` is low). With
+``wstrb[0]`` low they change nothing and return OKAY. A ``KEY_COMMIT`` in the cycle
 of a rollover arms the next rollover. An unaligned address is unmapped.
 ``COUNTER_HI`` returns the last captured high word whatever its index.
 
@@ -1065,9 +1081,9 @@ Where requests meet
        in the cycle after the commit's write response sees the new entry.
    * - Policy commit and rate meter
      - The meter of an entry index keeps its count, engaged state and grace
-       period across a commit that changes only thresholds or the valid bit,
-       and is cleared by any other commit to that index. New thresholds
-       apply from the cycle after the commit.
+       period across a commit with ``KEEP_METER`` set, and is cleared by any
+       other commit to that index. New thresholds apply from the cycle after
+       the commit.
    * - Counter read and increment
      - A COUNTER_LO read returns the value at the read cycle and captures
        the high word of the same value.
