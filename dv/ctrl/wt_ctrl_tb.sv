@@ -175,8 +175,8 @@ module wt_ctrl_tb;
     write_ok(POLICY_RATE_LOW, 32'(low));
   endtask
 
-  task automatic commit(input int index);
-    write_ok(POLICY_COMMIT, 32'(index));
+  task automatic commit(input int index, input bit keep_meter = 1'b0);
+    write_ok(POLICY_COMMIT, {23'h0, keep_meter, 8'(index)});
   endtask
 
   // one request, answered L_POLICY cycles later
@@ -345,6 +345,7 @@ module wt_ctrl_tb;
 
   task automatic test_meter();
     logic [127:0] address = ip4(32'h0A00_0301);
+    logic [1:0] resp;
     window_end();
     write_ok(GRACE_WINDOWS, 32'd2);
     stage(1'b0, 128'h0A00_0300, 24, 9, MODE_THRESHOLD, 24'd3, 24'd1);
@@ -365,25 +366,45 @@ module wt_ctrl_tb;
     window_end();
     query_expect("second window end", 1'b0, address, 1'b1, 9, 1'b0, 2, 1, 0);
 
-    // a commit of new thresholds keeps the meter
+    // a commit with KEEP_METER keeps the meter, thresholds and valid bit changed
     stage(1'b0, 128'h0A00_0300, 24, 9, MODE_THRESHOLD, 24'd100, 24'd1);
-    commit(2);
+    commit(2, 1'b1);
     query_expect("thresholds changed", 1'b0, address, 1'b1, 9, 1'b0, 2, 1, 0);
     stage(1'b0, 128'h0A00_0300, 24, 9, MODE_THRESHOLD, 24'd100, 24'd1, 1'b0);
-    commit(2);
+    commit(2, 1'b1);
     stage(1'b0, 128'h0A00_0300, 24, 9, MODE_THRESHOLD, 24'd100, 24'd1, 1'b1);
-    commit(2);
+    commit(2, 1'b1);
     query_expect("valid toggled", 1'b0, address, 1'b1, 9, 1'b0, 2, 1, 0);
 
-    // no SYN in the window, so it disengages at the window end
+    // KEEP_METER is taken only with its byte strobe
+    reg_write(POLICY_COMMIT, 32'h0000_0102, 4'b0001, resp);
+    expect_equal("commit without byte 1", resp, OKAY);
+    query_expect("KEEP_METER without its strobe", 1'b0, address, 1'b1, 9, 1'b0, 2, 0, 0);
+
+    // a commit without KEEP_METER clears the meter, the same entry included
+    for (int i = 0; i < 2; i++) query_expect("SYN", 1'b0, address, 1'b1, 9, 1'b1, 2, 0);
+    stage(1'b0, 128'h0A00_0300, 24, 9, MODE_THRESHOLD, 24'd1, 24'd1);
+    commit(2, 1'b1);
+    query_expect("count kept", 1'b0, address, 1'b1, 9, 1'b1, 2, 0);
+    query_expect("engaged on the kept count", 1'b0, address, 1'b1, 9, 1'b0, 2, 1, 1);
+    commit(2);
+    query_expect("same entry without KEEP_METER", 1'b0, address, 1'b1, 9, 1'b1, 2, 0, 0);
+    query_expect("count restarted", 1'b0, address, 1'b1, 9, 1'b0, 2, 0, 0);
+    stage(1'b0, 128'h0A00_0300, 24, 9, MODE_THRESHOLD, 24'd100, 24'd1);
+    commit(2);
+
+    // no SYN in the window, so it stays idle at the window end
     window_end();
     query_expect("quiet window", 1'b0, address, 1'b1, 9, 1'b0, 2, 0, 0);
 
-    // lowering RATE_HIGH below the count engages at once
+    // a RATE_HIGH lowered below the count engages at the next counted SYN only
     for (int i = 0; i < 3; i++) query_expect("SYN", 1'b0, address, 1'b1, 9, 1'b1, 2, 0);
     stage(1'b0, 128'h0A00_0300, 24, 9, MODE_THRESHOLD, 24'd2, 24'd1);
-    commit(2);
-    query_expect("RATE_HIGH lowered", 1'b0, address, 1'b1, 9, 1'b0, 2, 1, 1);
+    commit(2, 1'b1);
+    query_expect("RATE_HIGH lowered", 1'b0, address, 1'b1, 9, 1'b0, 2, 0, 0);
+    query_expect("RATE_HIGH lowered, no SYN yet", 1'b0, address, 1'b1, 9, 1'b0, 2, 0, 0);
+    query_expect("next SYN", 1'b0, address, 1'b1, 9, 1'b1, 2, 0, 0);
+    query_expect("engaged by that SYN", 1'b0, address, 1'b1, 9, 1'b0, 2, 1, 1);
     window_end();
     window_end();
     query_expect("quiet again", 1'b0, address, 1'b1, 9, 1'b0, 2, 0, 0);

@@ -94,9 +94,14 @@ package wt_ctrl_pkg;
     logic [RATE_W-1:0] low;
   } wt_policy_rates_t;
 
+  // POLICY_COMMIT fields
+  localparam int unsigned COMMIT_INDEX_W = 8;
+  localparam int unsigned COMMIT_KEEP_METER_BIT = 8;
+
   // commit of the staging entry into one table index
   typedef struct packed {
     logic [wt_synp_pkg::POLICY_IDX_W-1:0] index;
+    logic keep_meter;
     wt_policy_match_t entry;
     logic valid;
     wt_policy_rates_t rates;

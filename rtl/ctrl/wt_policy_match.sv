@@ -6,7 +6,7 @@
 // unknown, and the third reads and updates that index's rate meter. The
 // response leaves exactly L_POLICY cycles after the request. A commit writes
 // one entry in one cycle, the cycle after its register write, and clears its
-// meter when a match field or the mode changes.
+// meter unless the commit asks to keep it.
 module wt_policy_match #(
     parameter type policy_req_t = wt_synp_pkg::wt_policy_req_t,
     parameter type policy_rsp_t = wt_synp_pkg::wt_policy_rsp_t,
@@ -69,7 +69,6 @@ module wt_policy_match #(
   logic [ENTRIES-1:0] entry_valid;
   wt_mode_e default_mode;
   logic [METERS-1:0] request_select;
-  logic request_clear;
 
   always_comb begin
     for (int e = 0; e < METERS; e++) begin
@@ -77,22 +76,9 @@ module wt_policy_match #(
     end
   end
 
-  // Meter state survives a commit that changes only thresholds or the valid
-  // bit, so the old match fields and mode are compared with the new ones.
-  wt_policy_match_t replaced;
-
-  always_comb begin
-    replaced = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      replaced |= entry[e] & {$bits(wt_policy_match_t) {request_select[e]}};
-    end
-    if (request_select[DEFAULT_INDEX]) request_clear = policy_commit.entry.mode != default_mode;
-    else request_clear = policy_commit.entry != replaced;
-  end
-
   // The commit is applied in the cycle after its write, while the response is
   // out. The staging entry cannot change before the next write, which waits
-  // for that response, so only the select and the compare are registered.
+  // for that response, so only the select and KEEP_METER are registered.
   logic commit_valid;
   logic [METERS-1:0] commit_select;
   logic commit_clear;
@@ -106,7 +92,7 @@ module wt_policy_match #(
       commit_valid <= policy_commit_valid;
       if (policy_commit_valid) begin
         commit_select <= request_select;
-        commit_clear  <= request_clear;
+        commit_clear  <= !policy_commit.keep_meter;
       end
     end
   end

@@ -79,26 +79,6 @@ module wt_rate_meter #(
   assign hit_next = hit_saturated ? hit_value : hit_value + RATE_W'(1);
   assign hit_exceeds = hit_value >= hit_limit && hit_limit != RATE_MAX;
 
-  // A commit that keeps the meter can lower RATE_HIGH below the count. We
-  // compare the count with the new threshold in the commit cycle and engage in
-  // the next one, unless a window end clears the count in between.
-  logic [METERS-1:0] recheck;
-  logic [RATE_W-1:0] commit_count;
-
-  always_comb begin
-    commit_count = '0;
-    for (int m = 0; m < METERS; m++) begin
-      commit_count |= count[m] & {RATE_W{commit_select[m]}};
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) recheck <= '0;
-    else if (commit_valid && !commit_clear && !window_end && commit_count > commit_rates.high)
-      recheck <= commit_select;
-    else recheck <= '0;
-  end
-
   // per meter decisions, the SYN counted in the last cycle of a window is part of it
   logic [METERS-1:0] counting;
   logic [METERS-1:0] rising;
@@ -111,8 +91,7 @@ module wt_rate_meter #(
       grace_open[m] = grace_left[m] != '0;
       counting[m] = hit_valid && hit_count && hit_select[m];
       rising[m] = counting[m] && !hit_saturated;
-      engaging[m] = ((counting[m] && hit_exceeds) || recheck[m])
-          && threshold_mode[m] && !engaged[m];
+      engaging[m] = counting[m] && hit_exceeds && threshold_mode[m] && !engaged[m];
       quiet[m] = {rate_low[m], 1'b0} >= {count[m], rising[m]};
       clearing[m] = commit_valid && commit_select[m] && commit_clear;
 

@@ -68,7 +68,6 @@ module wt_regs #(
   localparam int unsigned INDEX_W = wt_synp_pkg::POLICY_IDX_W;
   localparam int unsigned MSS_ENTRIES = wt_synp_pkg::MSS_ENTRIES;
   localparam int unsigned MSS_IDX_W = wt_synp_pkg::MSS_IDX_W;
-  localparam int unsigned COMMIT_FIELD_W = 8;
 
   // register regions
   localparam int unsigned COUNTER_LSB = 3;
@@ -123,16 +122,16 @@ module wt_regs #(
   logic flow_commit_start;
   logic policy_commit_hit;
   logic policy_commit_refused;
-  logic [COMMIT_FIELD_W-1:0] policy_commit_field;
+  logic [COMMIT_INDEX_W-1:0] policy_commit_field;
 
   assign wr_word = {wr_addr[ADDR_W-1:2], 2'b00};
   assign flow_commit_hit = wr_valid && wr_addr == REG_FLOW_KEY_COMMIT;
   assign flow_commit_start = flow_commit_hit && !flush_req_valid && !policy_can_proxy;
 
   assign policy_commit_hit = wr_addr == REG_POLICY_COMMIT && wr_strb[0];
-  assign policy_commit_field = wr_data[COMMIT_FIELD_W-1:0];
+  assign policy_commit_field = wr_data[COMMIT_INDEX_W-1:0];
   assign policy_commit_refused = policy_commit_hit
-      && policy_commit_field > COMMIT_FIELD_W'(DEFAULT_INDEX);
+      && policy_commit_field > COMMIT_INDEX_W'(DEFAULT_INDEX);
 
   always_comb begin
     wr_ready = 1'b1;
@@ -327,12 +326,13 @@ module wt_regs #(
     end
   end
 
-  // commit names the index in byte 0
+  // commit names the index in byte 0 and KEEP_METER in byte 1
   assign policy_commit_valid = wr_fire && policy_commit_hit;
 
   always_comb begin
     policy_commit = '0;
     policy_commit.index = INDEX_W'(policy_commit_field);
+    policy_commit.keep_meter = wr_strb[1] && wr_data[COMMIT_KEEP_METER_BIT];
     policy_commit.entry.addr = staged_addr;
     policy_commit.entry.prefix_len = staged_prefix_len;
     policy_commit.entry.ip6 = staged_ip6;
