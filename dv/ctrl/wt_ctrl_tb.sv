@@ -345,7 +345,7 @@ module wt_ctrl_tb;
 
   task automatic test_meter();
     logic [127:0] address = ip4(32'h0A00_0301);
-    logic [1:0] resp;
+    logic [  1:0] resp;
     window_end();
     write_ok(GRACE_WINDOWS, 32'd2);
     stage(1'b0, 128'h0A00_0300, 24, 9, MODE_THRESHOLD, 24'd3, 24'd1);
@@ -492,6 +492,17 @@ module wt_ctrl_tb;
       expect_equal($sformatf("stream %0d grace", i), rsp[i].grace, i inside {1, 2});
     end
     query_expect("after the stream", 1'b0, ip4(32'h0A00_0401), 1'b1, 5, 1'b0, 4, 0, 0);
+
+    // an expired grace period stays closed after the window count wraps
+    stream(140_000, 1'b1, rsp);
+    for (int i = 0; i < 140_000; i++) begin
+      if (rsp[i].engaged != (i > 0) || rsp[i].grace != (i inside {1, 2})) begin
+        fail($sformatf(
+             "long stream frame %0d: engaged %0d grace %0d", i, rsp[i].engaged, rsp[i].grace));
+        break;
+      end
+    end
+    query_expect("after the long stream", 1'b0, ip4(32'h0A00_0401), 1'b1, 5, 1'b0, 4, 0, 0);
 
     // with RATE_LOW at RATE_HIGH the entry would engage and disengage at once, and ends idle
     stage(1'b0, 128'h0A00_0400, 24, 5, MODE_THRESHOLD, 24'd0, 24'd1);

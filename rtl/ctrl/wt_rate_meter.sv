@@ -4,8 +4,9 @@
 // cycles, saturating at 24 bits. A threshold-mode meter engages when its
 // count passes RATE_HIGH and disengages at the end of a window whose count
 // stayed at or below RATE_LOW. Only one meter counts in a cycle, so the
-// increment and the high compare are shared, and the grace period is a
-// per-meter count of the window ends still to pass.
+// increment and the high compare are shared. The grace period is kept as the
+// window number it ends at, which only the hit meter compares with a common
+// window count.
 module wt_rate_meter #(
     parameter  int unsigned METERS  = wt_synp_pkg::POLICY_ENTRIES + 1,
     parameter  type         rates_t = wt_ctrl_pkg::wt_policy_rates_t,
@@ -32,15 +33,16 @@ module wt_rate_meter #(
 );
 
   localparam logic [RATE_W-1:0] RATE_MAX = '1;
+  localparam int unsigned WINDOW_W = GRACE_W + 1;
 
   logic [TIMER_W-1:0] window_left;
   logic window_end;
   logic [METERS-1:0][RATE_W-1:0] count;
   logic [METERS-1:0][RATE_W-1:0] rate_high;
   logic [METERS-1:0][RATE_W-1:0] rate_low;
-  logic [METERS-1:0][GRACE_W-1:0] grace_left;
+  logic [METERS-1:0][WINDOW_W-1:0] grace_end;
+  logic [METERS-1:0] grace_live;
   logic [METERS-1:0] engaged;
-  logic [METERS-1:0] grace_open;
 
   // window timer, 0 and 1 both end a window every cycle
   logic timer_end;
@@ -54,25 +56,50 @@ module wt_rate_meter #(
     else window_left <= window_left - TIMER_W'(1);
   end
 
+  // window count for the grace periods
+  logic [WINDOW_W-1:0] window_count;
+  logic [WINDOW_W-1:0] window_count_next;
+
+  assign window_count_next = window_count + WINDOW_W'(window_end);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) window_count <= '0;
+    else window_count <= window_count_next;
+  end
+
   // shared read of the hit meter, the state before its own SYN
   logic [RATE_W-1:0] hit_value;
   logic [RATE_W-1:0] hit_limit;
   logic [RATE_W-1:0] hit_next;
   logic hit_saturated;
   logic hit_exceeds;
+  logic [WINDOW_W-1:0] hit_end;
+  logic hit_live;
 
   always_comb begin
     hit_value   = '0;
     hit_limit   = '0;
+    hit_end     = '0;
     hit_engaged = 1'b0;
-    hit_grace   = 1'b0;
+    hit_live    = 1'b0;
     for (int m = 0; m < METERS; m++) begin
       hit_value |= count[m] & {RATE_W{hit_select[m]}};
       hit_limit |= rate_high[m] & {RATE_W{hit_select[m]}};
+      hit_end |= grace_end[m] & {WINDOW_W{hit_select[m]}};
       hit_engaged |= engaged[m] && hit_select[m];
-      hit_grace |= engaged[m] && grace_open[m] && hit_select[m];
+      hit_live |= grace_live[m] && hit_select[m];
     end
   end
+
+  // The window ends still to pass are taken modulo twice the longest grace
+  // period. An engaged meter counts a SYN in every window or disengages, so
+  // its expired grace is seen and dropped long before the difference wraps.
+  logic [WINDOW_W-1:0] hit_windows_left;
+  logic hit_open;
+
+  assign hit_windows_left = hit_end - window_count;
+  assign hit_open = hit_windows_left != '0 && !hit_windows_left[WINDOW_W-1];
+  assign hit_grace = hit_engaged && hit_live && hit_open;
 
   // The count saturates, so a RATE_HIGH of all ones is never passed.
   assign hit_saturated = hit_value == RATE_MAX;
@@ -88,7 +115,6 @@ module wt_rate_meter #(
 
   always_comb begin
     for (int m = 0; m < METERS; m++) begin
-      grace_open[m] = grace_left[m] != '0;
       counting[m] = hit_valid && hit_count && hit_select[m];
       rising[m] = counting[m] && !hit_saturated;
       engaging[m] = counting[m] && hit_exceeds && threshold_mode[m] && !engaged[m];
@@ -104,7 +130,8 @@ module wt_rate_meter #(
     if (!rst_n) begin
       count <= '0;
       engaged <= '0;
-      grace_left <= '0;
+      grace_end <= '0;
+      grace_live <= '0;
     end else begin
       engaged <= engaged_next;
       for (int m = 0; m < METERS; m++) begin
@@ -112,9 +139,11 @@ module wt_rate_meter #(
         else if (counting[m]) count[m] <= hit_next;
 
         // a window end in the cycle of engaging is not counted
-        if (!engaged_next[m]) grace_left[m] <= '0;
-        else if (engaging[m]) grace_left[m] <= grace_windows;
-        else if (window_end && grace_open[m]) grace_left[m] <= grace_left[m] - GRACE_W'(1);
+        if (engaging[m]) grace_end[m] <= window_count_next + WINDOW_W'(grace_windows);
+
+        if (!engaged_next[m]) grace_live[m] <= 1'b0;
+        else if (engaging[m]) grace_live[m] <= grace_windows != '0;
+        else if (hit_valid && hit_select[m] && !hit_open) grace_live[m] <= 1'b0;
       end
     end
   end
@@ -139,7 +168,7 @@ module wt_rate_meter #(
   a_commit_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> $onehot(commit_select));
   a_grace_needs_engaged :
-  assert property (@(posedge clk) disable iff (!rst_n) (grace_open & ~engaged) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (grace_live & ~engaged) == '0);
   a_engaged_needs_threshold :
   assert property (@(posedge clk) disable iff (!rst_n) (engaged & ~threshold_mode) == '0);
   a_count_saturates :
