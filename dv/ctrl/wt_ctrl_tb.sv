@@ -596,6 +596,68 @@ module wt_ctrl_tb;
       @(posedge clk);
       release u_dut.u_counters.high[0];
     end
+
+    // every counter wraps in the same cycle while the last one is read
+    begin
+      logic [31:0] low;
+      logic [31:0] high;
+      @(posedge clk);
+      force u_dut.u_counters.low[0] = 32'hFFFF_FFFD;
+      force u_dut.u_counters.low[1] = 32'hFFFF_FFFD;
+      force u_dut.u_counters.low[2] = 32'hFFFF_FFFD;
+      force u_dut.u_counters.low[3] = 32'hFFFF_FFFD;
+      force u_dut.u_counters.low[4] = 32'hFFFF_FFFD;
+      force u_dut.u_counters.low[5] = 32'hFFFF_FFFD;
+      force u_dut.u_counters.low[6] = 32'hFFFF_FFFD;
+      force u_dut.u_counters.low[7] = 32'hFFFF_FFFD;
+      force u_dut.u_counters.low[8] = 32'hFFFF_FFFD;
+      force u_dut.u_counters.low[9] = 32'hFFFF_FFFD;
+      @(posedge clk);
+      release u_dut.u_counters.low[0];
+      release u_dut.u_counters.low[1];
+      release u_dut.u_counters.low[2];
+      release u_dut.u_counters.low[3];
+      release u_dut.u_counters.low[4];
+      release u_dut.u_counters.low[5];
+      release u_dut.u_counters.low[6];
+      release u_dut.u_counters.low[7];
+      release u_dut.u_counters.low[8];
+      release u_dut.u_counters.low[9];
+      event_bits <= '1;
+      for (int r = 0; r < 6; r++) begin
+        reg_read(COUNTER_BASE + 12'(8 * (COUNTERS - 1)), low, resp);
+        reg_read(COUNTER_BASE + 12'(8 * (COUNTERS - 1)) + 12'h4, high, resp);
+        if (low >= 32'hFFFF_0000) expect_equal("last counter before the carry", high, 0);
+        else expect_equal("last counter after the carry", high, 1);
+      end
+      event_bits <= '0;
+      repeat (COUNTERS + 2) @(posedge clk);
+      for (int k = 0; k < COUNTERS; k++) begin
+        read_counter(k, value);
+        expect_equal($sformatf("counter %0d after the common carry", k), value[63:32], 1);
+      end
+      force u_dut.u_counters.high[0] = 32'h0;
+      force u_dut.u_counters.high[1] = 32'h0;
+      force u_dut.u_counters.high[2] = 32'h0;
+      force u_dut.u_counters.high[3] = 32'h0;
+      force u_dut.u_counters.high[4] = 32'h0;
+      force u_dut.u_counters.high[5] = 32'h0;
+      force u_dut.u_counters.high[6] = 32'h0;
+      force u_dut.u_counters.high[7] = 32'h0;
+      force u_dut.u_counters.high[8] = 32'h0;
+      force u_dut.u_counters.high[9] = 32'h0;
+      @(posedge clk);
+      release u_dut.u_counters.high[0];
+      release u_dut.u_counters.high[1];
+      release u_dut.u_counters.high[2];
+      release u_dut.u_counters.high[3];
+      release u_dut.u_counters.high[4];
+      release u_dut.u_counters.high[5];
+      release u_dut.u_counters.high[6];
+      release u_dut.u_counters.high[7];
+      release u_dut.u_counters.high[8];
+      release u_dut.u_counters.high[9];
+    end
   endtask
 
   // random entries and frames against a model of the match rules, with modes
