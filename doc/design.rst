@@ -185,24 +185,28 @@ winner's meter, and one more register stage gives the fixed latency of 4.
 
 The 17 meters (16 entries and the default) share one saturating increment
 and one ``RATE_HIGH`` compare, because only the winner of the frame in the
-meter stage counts in a cycle. Every meter has its own ``RATE_LOW`` compare
-for the window end, which is the timer running out or the cycle after a
+meter stage counts in a cycle. An idle entry therefore engages only on a
+counted SYN, and a ``RATE_HIGH`` lowered below the count by a commit takes
+effect at the next one. Every meter has its own ``RATE_LOW`` compare for
+the window end, which is the timer running out or the cycle after a
 ``RATE_WINDOW`` write. The compare takes in a SYN counted in that cycle, so
 an entry that passes ``RATE_HIGH`` in the last cycle of a window with
-``RATE_LOW`` at or above ``RATE_HIGH`` ends the cycle idle. The grace period
-is a 16-bit count of the window ends still to pass, loaded with
-``GRACE_WINDOWS`` when the entry engages and cleared when it disengages.
-The count can also pass ``RATE_HIGH`` when a commit keeps the meter and
-lowers the threshold. The count of the committed index is then compared
-with the new threshold in the commit cycle, and the entry engages in the
-next cycle unless a window end has cleared the count.
+``RATE_LOW`` at or above ``RATE_HIGH`` ends the cycle idle.
 
-A commit keeps the meter when the new match fields and mode equal those of
-the entry it replaces. The old entry is picked with a one-hot select over
-the 16 entries and compared with the staging entry in the cycle of the
-register write, and the result is registered with the select. Doing the
-compare in the same cycle as the table write cost about 1,500 more cells,
-because it then lay on one path with the meter update and the pick.
+We do not count the grace period down in every meter. A 17-bit count of
+window ends runs for all meters, and an engaging meter stores the window
+number its grace period ends at (the count after this cycle plus
+``GRACE_WINDOWS``) and a live bit. Only the winner's end is read, and its
+grace is open while the end minus the count lies between 1 and 65,535. An
+engaged meter must count a SYN in every window or it disengages, and every
+read that finds the grace closed clears the live bit, so an expired end is
+dropped long before the difference wraps. For example, with
+``GRACE_WINDOWS`` of 2 and a count of 100 when the entry engages, frames
+see the grace open up to window 101 and closed from window 102.
+
+A commit keeps the meter only when ``KEEP_METER`` is set in its write.
+The bit is registered with the one-hot select, and the meter clear and the
+table write happen together in the next cycle.
 
 The ten counters are 64 bits wide, with a 32-bit low half, a registered
 carry and a 32-bit high half. The value at any cycle is the high half plus
@@ -216,5 +220,12 @@ thresholds are about 3,300 such bits and the match compare another 2,000
 XOR gates. The thresholds are read only for the winner and could sit in a
 RAM, but ``wt_ram_1r1w`` keeps arrays of 4,096 bits or less in flops, so a
 RAM gains nothing at this size. In ``make synth-cells`` run on the unit
-alone it comes to about 39,200 cells, 6,500 of them flops, and the policy
-match with its meters is 27,700 of those.
+alone it comes to about 35,000 cells, 6,600 of them flops, and the policy
+match with its meters is 23,300 of those.
+
+Two cuts were tried and dropped because they made the unit larger. Comparing
+each prefix as whole words plus one partial word, with the word split worked
+out once at the commit, added about 450 cells, because the synthesis tool
+already shares the per-entry mask logic well and the partial word then needs
+its own multiplexer. One increment shared by the ten high counter halves
+added about 700 cells for the multiplexers in front of it.
