@@ -228,4 +228,7 @@ each prefix as whole words plus one partial word, with the word split worked
 out once at the commit, added about 450 cells, because the synthesis tool
 already shares the per-entry mask logic well and the partial word then needs
 its own multiplexer. One increment shared by the ten high counter halves
-added about 700 cells for the multiplexers in front of it.
+added about 700 cells for the multiplexers in front of it. A flag per meter
+for a count above ``RATE_LOW``, set by one shared compare, saved about 300
+gates but put the compare in front of the pick, and the buffers that synthesis
+then added made the unit about 180 cells larger.

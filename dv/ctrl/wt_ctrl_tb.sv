@@ -405,7 +405,13 @@ module wt_ctrl_tb;
     query_expect("RATE_HIGH lowered, no SYN yet", 1'b0, address, 1'b1, 9, 1'b0, 2, 0, 0);
     query_expect("next SYN", 1'b0, address, 1'b1, 9, 1'b1, 2, 0, 0);
     query_expect("engaged by that SYN", 1'b0, address, 1'b1, 9, 1'b0, 2, 1, 1);
+
+    // a kept meter is held against a raised RATE_LOW at the next window end
+    stage(1'b0, 128'h0A00_0300, 24, 9, MODE_THRESHOLD, 24'd2, 24'd10);
+    commit(2, 1'b1);
+    query_expect("RATE_LOW raised", 1'b0, address, 1'b1, 9, 1'b0, 2, 1, 1);
     window_end();
+    query_expect("below the raised RATE_LOW", 1'b0, address, 1'b1, 9, 1'b0, 2, 0, 0);
     window_end();
     query_expect("quiet again", 1'b0, address, 1'b1, 9, 1'b0, 2, 0, 0);
 
