@@ -76,7 +76,7 @@ package wt_synp_pkg;
     synack_queue_frames: 32,
     htx_fifo_beats: 4,
     cmd_fifo_depth: 16,
-    cpl_fifo_depth: 16
+    cpl_fifo_depth: 2
   };
 
   // reduced filter for unit tests and formal

@@ -122,7 +122,8 @@ module wt_rate_meter #(
       clearing[m] = commit_valid && commit_select[m] && commit_clear;
 
       // engaging and disengaging in one cycle ends it idle
-      engaged_next[m] = (engaged[m] || engaging[m]) && !(window_end && quiet[m]) && !clearing[m];
+      engaged_next[m] = (engaged[m] || engaging[m]) && !(window_end && quiet[m]) && !clearing[m] &&
+          threshold_mode[m];
     end
   end
 
@@ -169,8 +170,12 @@ module wt_rate_meter #(
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> $onehot(commit_select));
   a_grace_needs_engaged :
   assert property (@(posedge clk) disable iff (!rst_n) (grace_live & ~engaged) == '0);
+  // a commit that keeps the meter but leaves threshold mode drops engaged one cycle later
   a_engaged_needs_threshold :
-  assert property (@(posedge clk) disable iff (!rst_n) (engaged & ~threshold_mode) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((engaged & ~threshold_mode) == '0) || $changed(
+      threshold_mode
+  ));
   a_count_saturates :
   assert property (@(posedge clk) disable iff (!rst_n)
       hit_valid && hit_count && hit_saturated && !window_end && !commit_valid |=> $stable(
