@@ -11,7 +11,10 @@ FORMAL_JOBS := \
     cuckoo_progress:wt_cuckoo:progress \
     cuckoo_contents:wt_cuckoo:contents \
     host_fifo_order:wt_host_fifo:order \
-    host_fifo_entry:wt_host_fifo:entry
+    host_fifo_entry:wt_host_fifo:entry \
+    host_cmd_order:wt_host_cmd:order \
+    synack_queue_order:wt_synack_queue:order \
+    pending_owner:wt_pending:owner
 
 FORMAL_NAMES := $(foreach job,$(FORMAL_JOBS),$(word 1,$(subst :, ,$(job))))
 
@@ -23,13 +26,23 @@ FORMAL_SIM_SOURCES := \
     rtl/common/wt_ram_1r1w.sv \
     rtl/common/wt_fifo.sv \
     -f rtl/filter/wt_cuckoo_filter.f \
+    rtl/common/wt_delay_pipe.sv \
     rtl/host/wt_host_fifo.sv \
+    rtl/host/wt_host_cmd.sv \
+    rtl/tx/wt_synack_queue.sv \
+    rtl/verdict/wt_pending.sv \
     formal/wt_host_fifo_formal_dut.sv \
     formal/wt_host_fifo_formal.sv \
     formal/wt_fifo_formal_dut.sv \
     formal/wt_fifo_formal.sv \
     formal/wt_cuckoo_formal_dut.sv \
     formal/wt_cuckoo_formal.sv \
+    formal/wt_host_cmd_formal_dut.sv \
+    formal/wt_host_cmd_formal.sv \
+    formal/wt_synack_queue_formal_dut.sv \
+    formal/wt_synack_queue_formal.sv \
+    formal/wt_pending_formal_dut.sv \
+    formal/wt_pending_formal.sv \
     formal/wt_formal_tb.sv
 
 .PHONY: formal formal-prove formal-sim $(addprefix formal-,$(FORMAL_NAMES))

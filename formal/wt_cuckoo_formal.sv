@@ -11,6 +11,7 @@ module wt_cuckoo_formal #(
     parameter bit CONTENTS = 1'b1,
     parameter bit PROGRESS = 1'b0,
     parameter bit NARROW = 1'b0,
+    parameter bit REACH = 1'b0,
     parameter int unsigned PROGRESS_BOUND = 48,
     localparam int unsigned INDEX_W = wt_synp_pkg::INDEX_W,
     localparam int unsigned FP_W = wt_synp_pkg::FP_W
@@ -18,13 +19,13 @@ module wt_cuckoo_formal #(
     input logic                                      clk,
     input logic                                      rst_n,
     input logic                                      lookup_valid,
-    input wt_synp_pkg::wt_lookup_req_t               lookup_req,
+    input wt_synp_pkg::wt_lookup_req_t               lookup_in,
     input logic                                      cmd_valid,
-    input wt_synp_pkg::wt_cmd_t                      cmd,
+    input wt_synp_pkg::wt_cmd_t                      cmd_in,
     input logic                                      cpl_ready,
     input logic                        [INDEX_W-1:0] tracked_index,
-    input logic                        [   FP_W-1:0] tracked_fp,
-    input logic                        [   FP_W-1:0] other_fp
+    input logic                        [   FP_W-1:0] tracked_fp_in,
+    input logic                        [   FP_W-1:0] other_fp_in
 );
 
   import wt_synp_pkg::*;
@@ -51,6 +52,35 @@ module wt_cuckoo_formal #(
   // the lookup compares its slots this many cycles after the request
   localparam int unsigned COMPARE = 4;
   localparam int unsigned TAIL = L_LOOKUP - COMPARE;
+
+  // The deep proof gives the two fingerprints fixed values and picks one with bit 0 of the
+  // fingerprint field. With free fingerprints the solver must show in every step that the
+  // filter's alternate-bucket hash and ours agree, which made each step twice as slow as the
+  // one before.
+`ifdef FORMAL
+  localparam logic [FP_W-1:0] FIXED_TRACKED_FP = FP_W'(1);
+  localparam logic [FP_W-1:0] FIXED_OTHER_FP = FP_W'(2);
+`endif
+
+  wt_lookup_req_t lookup_req;
+  wt_cmd_t cmd;
+  logic [FP_W-1:0] tracked_fp;
+  logic [FP_W-1:0] other_fp;
+
+  always_comb begin
+    lookup_req = lookup_in;
+    cmd = cmd_in;
+    tracked_fp = tracked_fp_in;
+    other_fp = other_fp_in;
+`ifdef FORMAL
+    if (NARROW) begin
+      tracked_fp = FIXED_TRACKED_FP;
+      other_fp = FIXED_OTHER_FP;
+      lookup_req.fp = lookup_in.fp[0] ? FIXED_TRACKED_FP : FIXED_OTHER_FP;
+      cmd.fp = cmd_in.fp[0] ? FIXED_TRACKED_FP : FIXED_OTHER_FP;
+    end
+`endif
+  end
 
   logic hit_valid;
   wt_lookup_rsp_t hit_rsp;
@@ -545,6 +575,13 @@ module wt_cuckoo_formal #(
         if (compare_miss) assert (lookup_cmp_valid && !lookup_cmp_hit);
         if (complete) assert (status_ok);
       end
+    end
+  end
+
+  // the first lookup of the tracked flow after its insert has completed
+  if (REACH) begin : g_reach_cover
+    always_comb begin
+      if (rst_n) cover (compare_hit);
     end
   end
 

@@ -59,6 +59,83 @@ module wt_formal_tb;
       .track_now     (host_track)
   );
 
+  // SYN-ACK queue stimulus
+  logic queue_alloc;
+  logic queue_status;
+  logic queue_good;
+  logic queue_early;
+  logic [2*DATA_W-1:0] queue_early_window;
+  logic [6:0] queue_length;
+  logic [2*DATA_W-1:0] queue_write_window;
+  logic queue_ready;
+  logic queue_track;
+
+  wt_synack_queue_formal #(
+      .FRAMES(4)
+  ) u_synack_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc_request (queue_alloc),
+      .status_request(queue_status),
+      .status_good   (queue_good),
+      .early_request (queue_early),
+      .early_window  (queue_early_window),
+      .early_length  (queue_length),
+      .write_window  (queue_write_window),
+      .out_ready     (queue_ready),
+      .track_now     (queue_track)
+  );
+
+  // pending table stimulus, probes drawn from the tracked flow and a few others
+  logic pending_probe;
+  logic [INDEX_W-1:0] pending_index;
+  logic [FP_W-1:0] pending_fp;
+  logic pending_write;
+  logic pending_insert;
+  wt_insert_ev_t pending_insert_ev;
+  logic pending_flush;
+
+  wt_pending_formal u_pending (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .probe_valid  (pending_probe),
+      .probe_index  (pending_index),
+      .probe_fp     (pending_fp),
+      .write_request(pending_write),
+      .insert_valid (pending_insert),
+      .insert_ev    (pending_insert_ev),
+      .flush_done   (pending_flush),
+      .pending_age  (32'd10),
+      .tracked_index(tracked_index),
+      .tracked_fp   (tracked_fp)
+  );
+
+  // command path stimulus, a command held until it is taken
+  logic host_cmd_valid;
+  logic [CMD_W-1:0] host_cmd_data;
+  logic host_cpl_ready;
+  logic host_flush;
+  logic filter_take;
+  logic filter_done;
+  wt_cpl_status_e filter_status;
+  logic host_cmd_track;
+  logic host_cmd_taken;
+
+  wt_host_cmd_formal u_host_cmd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cmd_tvalid   (host_cmd_valid),
+      .cmd_tdata    (host_cmd_data),
+      .cpl_tready   (host_cpl_ready),
+      .flush_request(host_flush),
+      .filter_take  (filter_take),
+      .filter_done  (filter_done),
+      .filter_status(filter_status),
+      .track_now    (host_cmd_track)
+  );
+
+  always @(posedge clk) host_cmd_taken <= host_cmd_valid && u_host_cmd.cmd_tready;
+
   // filter stimulus, one free-running and one for the progress bound
   logic [INDEX_W-1:0] tracked_index;
   logic [FP_W-1:0] tracked_fp;
@@ -75,13 +152,13 @@ module wt_formal_tb;
       .clk          (clk),
       .rst_n        (rst_n),
       .lookup_valid (lookup_valid[0]),
-      .lookup_req   (lookup_req[0]),
+      .lookup_in    (lookup_req[0]),
       .cmd_valid    (cmd_valid[0]),
-      .cmd          (cmd[0]),
+      .cmd_in       (cmd[0]),
       .cpl_ready    (cpl_ready[0]),
       .tracked_index(tracked_index),
-      .tracked_fp   (tracked_fp),
-      .other_fp     (flow_fp[1])
+      .tracked_fp_in(tracked_fp),
+      .other_fp_in  (flow_fp[1])
   );
 
   wt_cuckoo_formal #(
@@ -93,13 +170,13 @@ module wt_formal_tb;
       .clk          (clk),
       .rst_n        (rst_n),
       .lookup_valid (lookup_valid[1]),
-      .lookup_req   (lookup_req[1]),
+      .lookup_in    (lookup_req[1]),
       .cmd_valid    (cmd_valid[1]),
-      .cmd          (cmd[1]),
+      .cmd_in       (cmd[1]),
       .cpl_ready    (cpl_ready[1]),
       .tracked_index(tracked_index),
-      .tracked_fp   (tracked_fp),
-      .other_fp     (flow_fp[1])
+      .tracked_fp_in(tracked_fp),
+      .other_fp_in  (flow_fp[1])
   );
 
   assign cmd_ready[0] = u_filter.cmd_ready;
@@ -196,6 +273,36 @@ module wt_formal_tb;
       end
       lookup_req[h] <= random_lookup(index_set, fp_set);
     end
+    queue_alloc <= ($urandom_range(0, 2) == 0);
+    queue_status <= ($urandom_range(0, 2) == 0);
+    queue_good <= ($urandom_range(0, 5) != 0);
+    queue_early <= ($urandom_range(0, 2) == 0);
+    queue_early_window <= {32{$urandom}};
+    queue_length <= 7'($urandom_range(60, 127));
+    queue_write_window <= {32{$urandom}};
+    queue_ready <= ($urandom_range(0, 3) != 0);
+    queue_track <= ($urandom_range(0, 3) == 0);
+    pending_probe <= ($urandom_range(0, 1) == 0);
+    pending_index <= random_lookup(index_set, fp_set).index;
+    pending_fp <= random_lookup(index_set, fp_set).fp;
+    pending_write <= ($urandom_range(0, 2) == 0);
+    pending_insert <= ($urandom_range(0, 15) == 0);
+    pending_insert_ev.index <= random_lookup(index_set, fp_set).index;
+    pending_insert_ev.fp <= random_lookup(index_set, fp_set).fp;
+    pending_flush <= ($urandom_range(0, 499) == 0);
+    if (!host_cmd_valid || host_cmd_taken || !rst_n) begin
+      host_cmd_valid <= ($urandom_range(0, 2) == 0);
+      host_cmd_data <= {$urandom, $urandom};
+      if ($urandom_range(0, 3) != 0) host_cmd_data[59:48] <= '0;
+      if ($urandom_range(0, 3) != 0) host_cmd_data[31:28] <= '0;
+      if ($urandom_range(0, 3) != 0) host_cmd_data[63:60] <= 4'($urandom_range(0, 3));
+    end
+    host_cpl_ready <= ($urandom_range(0, 3) != 0);
+    host_flush <= ($urandom_range(0, 63) == 0);
+    filter_take <= ($urandom_range(0, 2) != 0);
+    filter_done <= ($urandom_range(0, 2) != 0);
+    filter_status <= wt_cpl_status_e'($urandom_range(0, 3));
+    host_cmd_track <= ($urandom_range(0, 3) == 0);
     lookup_valid[0] <= ($urandom_range(0, 3) != 0);
     cpl_ready[0] <= ($urandom_range(0, 3) != 0);
     lookup_valid[1] <= !lookup_valid[1] && ($urandom_range(0, 3) != 0);
@@ -209,6 +316,10 @@ module wt_formal_tb;
   int unsigned chains;
   int unsigned completions;
   int unsigned tracked_outs;
+  int unsigned queue_tracked;
+  int unsigned pending_hits;
+  int unsigned pending_live;
+  int unsigned cmd_tracked;
 
   initial begin
     cycle = 0;
@@ -221,6 +332,11 @@ module wt_formal_tb;
     chains = 0;
     completions = 0;
     tracked_outs = 0;
+    queue_tracked = 0;
+    pending_hits = 0;
+    pending_live = 0;
+    cmd_tracked = 0;
+    host_cmd_valid = 1'b0;
     cmd_valid = '0;
     lookup_valid = '0;
   end
@@ -234,14 +350,22 @@ module wt_formal_tb;
       if (u_filter.complete) completions <= completions + 1;
       if (u_fifo.tracked_out) tracked_outs <= tracked_outs + 1;
       if (u_host_fifo.tracked_out) host_tracked <= host_tracked + 1;
+      if (u_synack_queue.tracked_out) queue_tracked <= queue_tracked + 1;
+      if (u_pending.tracked_s2 && u_pending.hit) pending_hits <= pending_hits + 1;
+      if (u_pending.tracked_s2 && u_pending.live_sure) pending_live <= pending_live + 1;
+      if (u_host_cmd.tracked_out) cmd_tracked <= cmd_tracked + 1;
     end
     if (cycle == CYCLES) begin
       $display("wt_formal_tb: %0d cycles, %0d completions, %0d chains, %0d hit and %0d miss checks",
                cycle, completions, chains, hit_checks, miss_checks);
       $display("wt_formal_tb: %0d tracked FIFO elements, %0d tracked host beats", tracked_outs,
                host_tracked);
+      $display("wt_formal_tb: %0d tracked SYN-ACK beats, %0d tracked commands", queue_tracked,
+               cmd_tracked);
+      $display("wt_formal_tb: %0d pending hits of the tracked flow, %0d of them while surely live",
+               pending_hits, pending_live);
       if (hit_checks == 0 || miss_checks == 0 || chains == 0 || completions == 0 || tracked_outs == 0
-          || host_tracked == 0) begin
+          || host_tracked == 0 || queue_tracked == 0 || pending_live == 0 || cmd_tracked == 0) begin
         $fatal(1, "wt_formal_tb: a property was never exercised");
       end
       $finish;

@@ -10,7 +10,7 @@ entry: depth 12
 
 [engines]
 order: abc pdr
-entry: smtbmc yices
+entry: abc bmc3
 
 [script]
 read_slang --ignore-assertions rtl/wt_synp_pkg.sv rtl/common/wt_ram_1r1w.sv rtl/host/wt_host_fifo.sv wt_host_fifo_formal_dut.sv --top wt_host_fifo_formal_dut
