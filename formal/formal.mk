@@ -1,20 +1,21 @@
-# formal: SymbiYosys proofs of the reduced filter and the FIFOs, then their concurrent SVA in Verilator
+# formal: SymbiYosys proofs at reduced sizes, then their concurrent SVA in Verilator
 
 FORMAL_BUILD := $(abspath $(BUILD)/formal)
 FORMAL_SBY ?= sby
 
-# job name, sby file and task
+# job name, sby file and task, longest first
 FORMAL_JOBS := \
-    fifo_depth3:wt_fifo:depth3 \
-    fifo_depth4:wt_fifo:depth4 \
-    cuckoo_control:wt_cuckoo:control \
-    cuckoo_progress:wt_cuckoo:progress \
-    cuckoo_contents:wt_cuckoo:contents \
-    host_fifo_order:wt_host_fifo:order \
-    host_fifo_entry:wt_host_fifo:entry \
+    cuckoo_reach:wt_cuckoo:reach \
     host_cmd_order:wt_host_cmd:order \
+    pending_owner:wt_pending:owner \
+    cuckoo_progress:wt_cuckoo:progress \
     synack_queue_order:wt_synack_queue:order \
-    pending_owner:wt_pending:owner
+    cuckoo_contents:wt_cuckoo:contents \
+    cuckoo_control:wt_cuckoo:control \
+    host_fifo_entry:wt_host_fifo:entry \
+    host_fifo_order:wt_host_fifo:order \
+    fifo_depth3:wt_fifo:depth3 \
+    fifo_depth4:wt_fifo:depth4
 
 FORMAL_NAMES := $(foreach job,$(FORMAL_JOBS),$(word 1,$(subst :, ,$(job))))
 
@@ -47,7 +48,10 @@ FORMAL_SIM_SOURCES := \
 
 .PHONY: formal formal-prove formal-sim $(addprefix formal-,$(FORMAL_NAMES))
 
-formal: formal-prove formal-sim
+# the jobs run side by side, JOBS at a time, and the simulation after them
+formal:
+	$(MAKE) -j$(JOBS) formal-prove
+	$(MAKE) formal-sim
 
 formal-prove: $(addprefix formal-,$(FORMAL_NAMES))
 

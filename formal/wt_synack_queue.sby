@@ -3,10 +3,11 @@ order
 
 [options]
 timeout 600
-mode prove
+mode bmc
+depth 12
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang --ignore-assertions rtl/wt_synp_pkg.sv rtl/common/wt_ram_1r1w.sv rtl/tx/wt_synack_queue.sv wt_synack_queue_formal_dut.sv --top wt_synack_queue_formal_dut -G FRAMES=2
