@@ -292,7 +292,7 @@ module wt_formal_tb;
     pending_flush <= ($urandom_range(0, 499) == 0);
     if (!host_cmd_valid || host_cmd_taken || !rst_n) begin
       host_cmd_valid <= ($urandom_range(0, 2) == 0);
-      host_cmd_data <= {$urandom, $urandom};
+      host_cmd_data  <= {$urandom, $urandom};
       if ($urandom_range(0, 3) != 0) host_cmd_data[59:48] <= '0;
       if ($urandom_range(0, 3) != 0) host_cmd_data[31:28] <= '0;
       if ($urandom_range(0, 3) != 0) host_cmd_data[63:60] <= 4'($urandom_range(0, 3));

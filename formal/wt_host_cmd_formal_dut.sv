@@ -17,22 +17,22 @@ module wt_host_cmd_formal_dut #(
         cpl_fifo_depth: CPL_DEPTH
     }
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    cmd_tvalid,
-    output logic                                    cmd_tready,
-    input  logic                [wt_synp_pkg::CMD_W-1:0] cmd_tdata,
-    output logic                                    cpl_tvalid,
-    input  logic                                    cpl_tready,
-    output logic                [wt_synp_pkg::CMD_W-1:0] cpl_tdata,
-    input  logic                                    flush_req_valid,
-    output logic                                    flush_req_ready,
-    output logic                                    filt_cmd_valid,
-    input  logic                                    filt_cmd_ready,
-    output wt_synp_pkg::wt_cmd_t                    filt_cmd,
-    input  logic                                    filt_cpl_valid,
-    output logic                                    filt_cpl_ready,
-    input  wt_synp_pkg::wt_cpl_t                    filt_cpl
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          cmd_tvalid,
+    output logic                                          cmd_tready,
+    input  logic                 [wt_synp_pkg::CMD_W-1:0] cmd_tdata,
+    output logic                                          cpl_tvalid,
+    input  logic                                          cpl_tready,
+    output logic                 [wt_synp_pkg::CMD_W-1:0] cpl_tdata,
+    input  logic                                          flush_req_valid,
+    output logic                                          flush_req_ready,
+    output logic                                          filt_cmd_valid,
+    input  logic                                          filt_cmd_ready,
+    output wt_synp_pkg::wt_cmd_t                          filt_cmd,
+    input  logic                                          filt_cpl_valid,
+    output logic                                          filt_cpl_ready,
+    input  wt_synp_pkg::wt_cpl_t                          filt_cpl
 );
 
   wt_host_cmd #(

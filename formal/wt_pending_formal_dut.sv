@@ -17,17 +17,17 @@ module wt_pending_formal_dut #(
         cpl_fifo_depth: wt_synp_pkg::WT_CFG_SMALL.cpl_fifo_depth
     }
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         probe_valid,
-    input  logic                [wt_synp_pkg::INDEX_W-1:0] probe_index,
-    input  logic                [   wt_synp_pkg::FP_W-1:0] probe_fp,
-    output logic                                         hit,
-    input  logic                                         write_valid,
-    input  logic                                         insert_valid,
-    input  wt_synp_pkg::wt_insert_ev_t                   insert_ev,
-    input  logic                                         flush_done,
-    input  logic                [                  31:0] pending_age
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  probe_valid,
+    input  logic                       [wt_synp_pkg::INDEX_W-1:0] probe_index,
+    input  logic                       [   wt_synp_pkg::FP_W-1:0] probe_fp,
+    output logic                                                  hit,
+    input  logic                                                  write_valid,
+    input  logic                                                  insert_valid,
+    input  wt_synp_pkg::wt_insert_ev_t                            insert_ev,
+    input  logic                                                  flush_done,
+    input  logic                       [                    31:0] pending_age
 );
 
   wt_pending #(
