@@ -1,17 +1,21 @@
-# formal: SymbiYosys proofs of the reduced filter and the FIFOs, then their concurrent SVA in Verilator
+# formal: SymbiYosys proofs at reduced sizes, then their concurrent SVA in Verilator
 
 FORMAL_BUILD := $(abspath $(BUILD)/formal)
 FORMAL_SBY ?= sby
 
-# job name, sby file and task
+# job name, sby file and task, longest first
 FORMAL_JOBS := \
-    fifo_depth3:wt_fifo:depth3 \
-    fifo_depth4:wt_fifo:depth4 \
-    cuckoo_control:wt_cuckoo:control \
+    cuckoo_reach:wt_cuckoo:reach \
+    host_cmd_order:wt_host_cmd:order \
+    pending_owner:wt_pending:owner \
     cuckoo_progress:wt_cuckoo:progress \
+    synack_queue_order:wt_synack_queue:order \
     cuckoo_contents:wt_cuckoo:contents \
+    cuckoo_control:wt_cuckoo:control \
+    host_fifo_entry:wt_host_fifo:entry \
     host_fifo_order:wt_host_fifo:order \
-    host_fifo_entry:wt_host_fifo:entry
+    fifo_depth3:wt_fifo:depth3 \
+    fifo_depth4:wt_fifo:depth4
 
 FORMAL_NAMES := $(foreach job,$(FORMAL_JOBS),$(word 1,$(subst :, ,$(job))))
 
@@ -23,18 +27,31 @@ FORMAL_SIM_SOURCES := \
     rtl/common/wt_ram_1r1w.sv \
     rtl/common/wt_fifo.sv \
     -f rtl/filter/wt_cuckoo_filter.f \
+    rtl/common/wt_delay_pipe.sv \
     rtl/host/wt_host_fifo.sv \
+    rtl/host/wt_host_cmd.sv \
+    rtl/tx/wt_synack_queue.sv \
+    rtl/verdict/wt_pending.sv \
     formal/wt_host_fifo_formal_dut.sv \
     formal/wt_host_fifo_formal.sv \
     formal/wt_fifo_formal_dut.sv \
     formal/wt_fifo_formal.sv \
     formal/wt_cuckoo_formal_dut.sv \
     formal/wt_cuckoo_formal.sv \
+    formal/wt_host_cmd_formal_dut.sv \
+    formal/wt_host_cmd_formal.sv \
+    formal/wt_synack_queue_formal_dut.sv \
+    formal/wt_synack_queue_formal.sv \
+    formal/wt_pending_formal_dut.sv \
+    formal/wt_pending_formal.sv \
     formal/wt_formal_tb.sv
 
 .PHONY: formal formal-prove formal-sim $(addprefix formal-,$(FORMAL_NAMES))
 
-formal: formal-prove formal-sim
+# the jobs run side by side, JOBS at a time, and the simulation after them
+formal:
+	$(MAKE) -j$(JOBS) formal-prove
+	$(MAKE) formal-sim
 
 formal-prove: $(addprefix formal-,$(FORMAL_NAMES))
 
