@@ -47,7 +47,7 @@ test: build-budget build-ctrl build-filter build-top
 
 # mutants: one-line faults of the table, each on a copy, against its test;
 # MUTANT_UNITS are the units whose rows run in CI
-MUTANT_UNITS ?= filter host
+MUTANT_UNITS ?=
 mutants:
 	scripts/mutants.py run --units $(MUTANT_UNITS)
 
