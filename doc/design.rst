@@ -83,6 +83,27 @@ as for the IPv4 true-offset read, so a frame cut inside its extension
 headers usually walks into a third header and fails, and one cut just before
 the TCP flags reads them as zero.
 
+Fragments add three ways to be possibly a SYN, and each costs only a few
+gates in the decode cycle. An IPv4 first fragment compares the IP payload
+length, which the decode already computes for the TCP length, with 20. For
+an IPv6 first fragment the payload length must be compared with 20 plus the
+extension header bytes. The TCP header can only sit at the seven walk
+positions, so we compare the payload length with seven constants and select
+the result with the same one-hot position that picks the flags. A later
+fragment at offset 1 is caught by a compare of its offset, and the walk
+marks an IPv6 later fragment as an exception when its next header is TCP or
+an extension header. For example, an IPv4 first fragment with IHL 5 and
+total length 39 holds 19 bytes of TCP header and is possibly a SYN whatever
+its flags say, while one with total length 40 is possibly a SYN only when it
+has SYN set.
+
+Two more choices are ours. Behind a later fragment, every next header that
+the walk knows counts as an extension header, including the seven that fail
+the walk, so a later fragment followed by AH is possibly a SYN just as a
+whole frame with AH is. An IPv6 fragment header with offset zero and M clear
+(an atomic fragment) does not make a first fragment, so only the flags can
+make such a frame possibly a SYN.
+
 The option parser decodes all 40 byte positions as if an option started at
 each, then walks them in a start chain of four stages with ten positions
 each. Every position already knows where the next option would start, and a

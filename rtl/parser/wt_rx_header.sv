@@ -31,7 +31,7 @@ module wt_rx_header #(
   logic [3:0] ihl;
   logic [15:0] ip4_total_len;
   logic more_fragments;
-  logic [12:0] fragment_offset;
+  logic [FRAGMENT_OFFSET_W-1:0] fragment_offset;
   logic [7:0] ip4_protocol;
   logic [15:0] ip6_payload_len;
   logic [7:0] ip6_next_header;
@@ -41,6 +41,9 @@ module wt_rx_header #(
   logic tcp6;
   logic fragment;
   logic ip4_options;
+  logic ip4_first_fragment;
+  logic ip4_short_payload;
+  logic ip4_possible_syn;
   logic ip6_walked;
   logic is_tcp;
   logic [TCP_MAX_HDR_BYTES-1:0][7:0] tcp;
@@ -92,6 +95,7 @@ module wt_rx_header #(
   assign ip4_options = (ihl != IHL_MIN);
   assign ip6_walked = ip6 && !tcp6;
   assign is_tcp = (tcp4 && !fragment && !ip4_options) || tcp6;
+  assign ip4_first_fragment = more_fragments && (fragment_offset == '0);
 
   // TCP header behind the IP header
   always_comb begin
@@ -121,6 +125,14 @@ module wt_rx_header #(
   assign header_past_frame = (9'(l4_offset) + 9'(tcp_hdr_len)) > 9'(layout.window_len);
   assign header_past_ip = l4_length_ext[16] || (l4_length_ext[15:0] < 16'(tcp_hdr_len));
 
+  // IPv4 possibly a SYN
+  assign ip4_short_payload = l4_length_ext[16] || (l4_length_ext[15:0] < 16'(TCP_HDR_BYTES));
+  assign ip4_possible_syn = tcp4 && (
+      ((fragment || ip4_options) && (fragment_offset == '0) &&
+          true_offset_bytes[4][wt_synp_pkg::TCP_SYN]) ||
+      (ip4_first_fragment && ip4_short_payload) ||
+      (fragment_offset == FLAGS_FRAGMENT_OFFSET));
+
   always_comb begin
     decoded = '0;
     decoded.ip6 = ip6;
@@ -142,8 +154,7 @@ module wt_rx_header #(
     decoded.l4_length = l4_length_ext[15:0];
     decoded.exc_fragment = tcp4 && fragment;
     decoded.exc_ip4_options = tcp4 && ip4_options;
-    decoded.possible_syn = (tcp4 && (fragment || ip4_options) &&
-        (fragment_offset == '0) && true_offset_bytes[4][wt_synp_pkg::TCP_SYN]);
+    decoded.possible_syn = ip4_possible_syn;
     decoded.malformed = is_tcp &&
         ((data_offset < DATA_OFFSET_MIN) || header_past_frame || header_past_ip);
 
@@ -151,7 +162,7 @@ module wt_rx_header #(
     if (ip6_walked) begin
       decoded.exc_ip6_ext = walk.exception;
       decoded.exc_fragment = walk.exception && walk.fragment;
-      decoded.possible_syn = walk.failed || (walk.found && walk.tcp_flags[wt_synp_pkg::TCP_SYN]);
+      decoded.possible_syn = walk.possible_syn;
       decoded.ports_valid = walk.found;
       decoded.src_port = walk.src_port;
       decoded.dst_port = walk.dst_port;

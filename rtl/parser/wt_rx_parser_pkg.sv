@@ -26,6 +26,11 @@ package wt_rx_parser_pkg;
   localparam int unsigned IP6_ADDR_POS = 8;
   localparam logic [3:0] IHL_MIN = 4'd5;
   localparam logic [7:0] IP_PROTO_TCP = 8'd6;
+  localparam int unsigned FRAGMENT_OFFSET_W = 13;
+
+  // A later fragment at offset 1 (8 bytes) can overwrite the TCP flags of an
+  // overlapping first fragment, so it counts as possibly a SYN.
+  localparam logic [FRAGMENT_OFFSET_W-1:0] FLAGS_FRAGMENT_OFFSET = 13'd1;
 
   // IPv6 extension headers
   localparam int unsigned EXT_UNIT = 8;
@@ -83,8 +88,8 @@ package wt_rx_parser_pkg;
   typedef struct packed {
     logic exception;
     logic fragment;
-    logic failed;
     logic found;
+    logic possible_syn;
     logic [15:0] src_port;
     logic [15:0] dst_port;
     logic [7:0] tcp_flags;
