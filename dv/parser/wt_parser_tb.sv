@@ -20,7 +20,7 @@ module wt_parser_tb;
   logic status_valid;
   wt_frame_status_t status;
 
-  frame_case sent[$];
+  wt_frame_case sent[$];
   int unsigned checked;
   int unsigned errors;
   int unsigned cases_with_syn;
@@ -50,7 +50,7 @@ module wt_parser_tb;
   always #1 clk = ~clk;
 
   // record check
-  task automatic check_field(frame_case c, string field, logic got, bit want);
+  task automatic check_field(wt_frame_case c, string field, logic got, bit want);
     if (got !== want) begin
       errors++;
       $display("ERROR %s: %s is %b, expected %b", c.name, field, got, want);
@@ -59,7 +59,7 @@ module wt_parser_tb;
 
   always @(posedge clk) begin
     if (rst_n && hdr_valid) begin
-      frame_case c;
+      wt_frame_case c;
       if (sent.size() == 0) begin
         errors++;
         $display("ERROR header record without a frame");
@@ -85,7 +85,7 @@ module wt_parser_tb;
   end
 
   // stimulus
-  task automatic send(frame_case c, bit gap);
+  task automatic send(wt_frame_case c, bit gap);
     byte unsigned frame[$];
     int beats;
     c.build(frame);
@@ -117,7 +117,7 @@ module wt_parser_tb;
 
   // IPv4 cases, from the Parsing section of the specification
   task automatic ip4_cases(int tags, bit gap);
-    frame_case c;
+    wt_frame_case c;
 
     c = new($sformatf("ip4_plain_tags%0d", tags), tags, 0);
     c.expect_record(.tcp(1), .fragment(0), .options(0), .ip6_ext(0), .syn(0), .ports(1));
@@ -248,7 +248,7 @@ module wt_parser_tb;
 
   // IPv6 cases, from the Parsing section of the specification
   task automatic ip6_cases(int tags, bit gap);
-    frame_case c;
+    wt_frame_case c;
 
     c = new($sformatf("ip6_plain_tags%0d", tags), tags, 1);
     c.expect_record(.tcp(1), .fragment(0), .options(0), .ip6_ext(0), .syn(0), .ports(1));

@@ -9,7 +9,7 @@ package wt_parser_tb_pkg;
   localparam byte unsigned FILL_LATER = 8'h02;
 
   // One frame and the record fields the specification gives for it.
-  class frame_case;
+  class wt_frame_case;
     string name;
     int vlan_tags;
     bit ip6;
