@@ -210,6 +210,13 @@ module wt_parser_tb;
       send(c, gap);
     end
 
+    c = new($sformatf("ip4_later_3_tags%0d", tags), tags, 0);
+    c.more_fragments = 1;
+    c.fragment_offset = 3;
+    c.later_fill = 1;
+    c.expect_record(.tcp(0), .fragment(1), .options(0), .ip6_ext(0), .syn(0), .ports(0));
+    send(c, gap);
+
     c = new($sformatf("ip4_later_1_short_tags%0d", tags), tags, 0);
     c.fragment_offset = 1;
     c.l4_bytes = 4;
@@ -339,7 +346,7 @@ module wt_parser_tb;
 
     // later fragments with next header 6, fragment header first and second
     for (int second = 0; second < 2; second++) begin
-      for (int offset = 1; offset <= 2; offset++) begin
+      for (int offset = 1; offset <= 3; offset++) begin
         c = new($sformatf("ip6_later_%0d_at%0d_tags%0d", offset, second, tags), tags, 1);
         if (second != 0) c.add_ext(8'd60, .len(1));
         c.add_ext(8'd44, .offset(offset), .more(1));
