@@ -39,9 +39,9 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab.log -c scripts/elab.tcl
 
 # test: top-level and filter unit tests on fixed seeds
-TEST_LISTS := dv/budget/tests.txt dv/ctrl/tests.txt dv/filter/tests.txt dv/top/tests.txt
+TEST_LISTS := dv/budget/tests.txt dv/ctrl/tests.txt dv/parser/tests.txt dv/filter/tests.txt dv/top/tests.txt
 
-test: build-budget build-ctrl build-filter build-top
+test: build-budget build-ctrl build-parser build-filter build-top
 	scripts/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --results $(BUILD)/results \
 		--known dv/known_issues.txt
 
@@ -55,6 +55,7 @@ include dv/top/top.mk
 include dv/filter/filter.mk
 include dv/budget/budget.mk
 include dv/ctrl/ctrl.mk
+include dv/parser/parser.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 -include syn/syn.mk

@@ -224,12 +224,15 @@ A frame is *possibly a SYN* when it is an exception and one of these holds:
 * it is a later fragment (IPv4 or IPv6) with fragment offset 1 (8 bytes)
   and protocol or next header 6, because it can overwrite the flags of an
   overlapping first fragment,
-* it is an IPv6 later fragment whose next header is an extension header,
-  because the TCP header then lies at an unknown place in the reassembled
-  packet, or
+* it is an IPv6 later fragment whose next header is an extension header
+  (0, 43, 44, 50, 51, 60, 135, 139, 140, 253 or 254), because the TCP header
+  then lies at an unknown place in the reassembled packet, or
 * it is an IPv6 frame whose walk failed.
 
-Any other later fragment is never possibly a SYN. An exception frame's ports are read at the true offset
+Any other later fragment is never possibly a SYN. An IPv6 fragment header
+with offset 0 and M clear (an atomic fragment) is not a first fragment,
+because nothing follows it: its flags are read at the true offset, and a
+short TCP header does not make it possibly a SYN. An exception frame's ports are read at the true offset
 where the TCP header was found (IPv4 options, first fragments, walked IPv6
 chains); otherwise they are unknown.
 
