@@ -1561,6 +1561,268 @@ task automatic test_ip6_ext();
                        model.forwarded[CLASS_EXCEPTION], expected_exceptions));
 endtask
 
+// ------------------------------------------------------------------ classes in every column
+
+// A flow the filter holds, a flow left with a pending entry and a flow holding an
+// unanswered SYN-ACK are set up while the services are proxied. Their next frames
+// then meet the services in the column's mode.
+task automatic class_column(bit [1:0] mode, bit ip6, int vlans, int id);
+  wt_client held = new(ip6, vlans, id);
+  wt_client waiting = new(ip6, vlans, id + 1);
+  wt_client answered = new(ip6, vlans, id + 2);
+  wt_frame_rec frames[3];
+  wt_class_e rows[3] = '{CLASS_HIT, CLASS_PENDING, CLASS_TAGGED};
+
+  services(MODE_PROXY);
+  wait_idle(20);
+
+  // handshake and insert
+  void'(client_syn(held));
+  wait_idle();
+
+  // tagged ACK, insert held back
+  agent_enabled = 0;
+  waiting.data_segments = 0;
+  void'(client_syn(waiting));
+  wait_idle();
+  agent_enabled = 1;
+
+  // SYN-ACK only
+  clients_auto_ack = 0;
+  void'(client_syn(answered));
+  wait_idle();
+  clients_auto_ack = 1;
+  if (!held.have_synack || !waiting.have_synack || !answered.have_synack) begin
+    tb_error($sformatf("column mode %0d: a client got no SYN-ACK", mode));
+    return;
+  end
+
+  services(mode);
+  wait_idle(20);
+  frames[0] = send(held.data(200), 2);
+  frames[1] = send(waiting.data(120), 2);
+  frames[2] = send(answered.ack(), 2);
+  wait_idle();
+  model.finish(cycle);
+
+  foreach (frames[i]) begin
+    wt_frame_rec f = frames[i];
+    wt_class_e expected = (mode == MODE_OFF) ? CLASS_PASS :
+                          (mode == MODE_MONITOR) ? CLASS_MONITOR : rows[i];
+    bit [3:0] class_seen = 4'(meta_field(f.seen_meta, "META_CLASS_SHIFT", 4));
+    bit [3:0] row_seen = 4'(meta_field(f.seen_meta, "META_MONITOR_CLASS_SHIFT", 4));
+    string what = $sformatf("mode %0d, IPv%0d, %s frame %0d", mode, ip6 ? 6 : 4, rows[i].name(),
+                            f.serial);
+    if (f.seen != SEEN_HOST || f.final_outcome == null) begin
+      tb_error({what, ": not forwarded"});
+    end else if (class_seen != expected || f.final_outcome.class_id != expected) begin
+      tb_error($sformatf("%s: class %0d, expected %0d", what, class_seen, expected));
+    end else if (mode == MODE_MONITOR && row_seen != rows[i]) begin
+      tb_error($sformatf("%s: monitor class %0d", what, row_seen));
+    end
+  end
+endtask
+
+task automatic test_class_columns();
+  bit [1:0] modes[3] = '{MODE_OFF, MODE_MONITOR, MODE_THRESHOLD};
+  setup();
+  foreach (modes[m]) begin
+    class_column(modes[m], 0, m, 7000 + 20 * m);
+    class_column(modes[m], 1, 2 - m, 7010 + 20 * m);
+  end
+endtask
+
+// ------------------------------------------------------------------ options across the beat
+
+// Behind two tags the IPv4 options begin at byte 62, so a window-scale or timestamp
+// option placed first, or after one NOP, crosses byte 64. The IPv6 frames carry the
+// same layouts, which start at byte 82.
+function automatic bytes_t straddle_layout(int layout, bit [31:0] tsval, bit [7:0] shift);
+  case (layout)
+    0: return {opt_ws(shift), opt_nops(1), opt_mss(16'd1400), opt_sackp(), opt_nops(2), opt_ts(tsval, 0)};
+    1: return {opt_nops(1), opt_ws(shift), opt_mss(16'd1300), opt_sackp(), opt_ts(tsval, 0)};
+    2: return {opt_ts(tsval, 0), opt_mss(16'd1460), opt_nops(1), opt_ws(shift), opt_sackp()};
+    3: return {opt_nops(1), opt_ts(tsval, 0), opt_nops(1), opt_ws(shift), opt_mss(16'd1220), opt_sackp()};
+    4: return {opt_ws(shift), opt_ts(tsval, 0)};
+    5: return {opt_nops(1), opt_ts(tsval, 0), opt_mss(16'd536)};
+    6: return {opt_ws(shift), opt_unknown(8'd30, 6), opt_mss(16'd1440), opt_ts(tsval, 0)};
+    default: return {opt_nops(1), opt_ts(tsval, 0), opt_sackp(), opt_nops(1), opt_ws(shift), opt_mss(16'd1360)};
+  endcase
+endfunction
+
+task automatic test_straddle_options();
+  wt_frame_rec syns[$];
+  setup();
+  for (int i = 0; i < 16; i++) begin
+    wt_client c = new(i / 8, 2, 7400 + i);
+    c.tsval = 32'h0300_0000 + 32'(977 * i);
+    c.syn_options = straddle_layout(i % 8, c.tsval, 8'(2 + i % 13));
+    c.data_segments = 2;
+    syns.push_back(client_syn(c, 3));
+  end
+  wait_idle();
+  model.finish(cycle);
+
+  foreach (syns[i]) begin
+    wt_frame_rec f = syns[i];
+    wt_parsed p = f.parsed;
+    int first = (p.ws_present && p.ws_offset < p.ts_offset) || !p.ts_present ?
+        p.ws_offset : p.ts_offset;
+    if (!p.ip6 && !(p.l4 + first inside {62, 63}))
+      tb_error($sformatf("frame %0d: first option at byte %0d", f.serial, p.l4 + first));
+    if (f.seen != SEEN_SYNACK || f.final_outcome == null)
+      tb_error($sformatf("SYN %0d with options across byte 64 not answered", f.serial));
+  end
+  expect_at_least(model.tsval_checked, 16, "SYN-ACKs with a TSval checked");
+  expect_at_least(model.forwarded[CLASS_HIT] + model.forwarded[CLASS_PENDING] +
+                  model.forwarded[CLASS_TAGGED], 48, "handshake frames forwarded");
+endtask
+
+// ------------------------------------------------------------------ meters and exception SYNs
+
+// Exceptions that are possibly a SYN count in the meter and engage a threshold
+// entry, after which they are dropped. Non-SYN exceptions do not count.
+task automatic test_exception_meter();
+  int high = 6;
+  int count = 24;
+  wt_frame_rec syns4[$];
+  wt_frame_rec syns6[$];
+  wt_frame_rec acks[$];
+  wt_frame_rec after[$];
+  setup();
+  policy_entry(0, 0, {96'h0, 32'h0A00_0000}, 24, 443, MODE_THRESHOLD, 24'(high), 24'd0);
+  policy_entry(1, 1, {32'h2001_0db8, 96'h0}, 64, 443, MODE_THRESHOLD, 24'(high), 24'd0);
+  wait_idle(20);
+
+  for (int i = 0; i < count; i++) begin
+    wt_client c4 = new(0, i % 3, 7500 + i);
+    wt_client c6 = new(1, i % 3, 7550 + i);
+    wt_packet p;
+    p = c4.syn();
+    p.ip4_option_words = 1;
+    syns4.push_back(send(p, i % 4));
+    p = c6.syn();
+    p.use_ip6_ext = 1;
+    p.ip6_ext = 8'd0;
+    syns6.push_back(send(p, i % 3));
+    if (i % 4 == 3) begin
+      p = c4.packet(8'h10, 32'h10, 32'h20, 20);
+      p.ip4_option_words = 1;
+      acks.push_back(send(p, 1));
+    end
+  end
+  wait_idle();
+
+  // plain SYNs now find both entries engaged
+  for (int v = 0; v < 2; v++) begin
+    wt_client c = new(v, 2, 7600 + v);
+    after.push_back(client_syn(c, 2));
+  end
+  wait_idle();
+  model.finish(cycle);
+
+  // the SYN that makes the count pass RATE_HIGH still sees the entry idle
+  for (int i = 0; i < count; i++) begin
+    wt_frame_rec pair[2] = '{syns4[i], syns6[i]};
+    foreach (pair[v]) begin
+      wt_frame_rec f = pair[v];
+      bit passed = f.seen == SEEN_HOST && f.final_outcome != null &&
+          f.final_outcome.class_id == CLASS_PASS;
+      bit dropped = f.seen == SEEN_NONE && f.final_outcome != null &&
+          f.final_outcome.kind == KIND_DROP && f.final_outcome.drop == DROP_EXC_SYN;
+      if (i <= high && !passed)
+        tb_error($sformatf("IPv%0d exception SYN %0d (frame %0d) not passed while idle",
+                           v ? 6 : 4, i, f.serial));
+      if (i > high && !dropped)
+        tb_error($sformatf("IPv%0d exception SYN %0d (frame %0d) not dropped once engaged",
+                           v ? 6 : 4, i, f.serial));
+    end
+  end
+  foreach (acks[i]) begin
+    wt_class_e expected = (i == 0) ? CLASS_PASS : CLASS_EXCEPTION;
+    if (acks[i].seen != SEEN_HOST || acks[i].final_outcome == null ||
+        acks[i].final_outcome.class_id != expected)
+      tb_error($sformatf("exception ACK %0d (frame %0d) not forwarded as class %0d", i,
+                         acks[i].serial, expected));
+  end
+  foreach (after[i]) begin
+    if (after[i].seen != SEEN_SYNACK)
+      tb_error($sformatf("SYN %0d after the flood not answered", after[i].serial));
+  end
+  if (model.counters[CNT_DROP_EXC_SYN] != 2 * (count - high - 1))
+    tb_error($sformatf("%0d exception SYNs dropped, expected %0d",
+                       model.counters[CNT_DROP_EXC_SYN], 2 * (count - high - 1)));
+endtask
+
+// ------------------------------------------------------------------ bad SYNs at a full queue
+
+// MAC TX is held so that good SYNs fill the builder queue, and bad SYNs behind them
+// find it full. Those count as transmit drops only.
+task automatic test_bad_syn_queue_full();
+  wt_frame_rec early[$];
+  wt_frame_rec held[$];
+  wt_frame_rec late[$];
+  int sent = 0;
+  bit [31:0] low;
+  bit [31:0] high;
+  setup();
+
+  // with room in the queue a bad SYN is a bad SYN
+  for (int i = 0; i < 4; i++) begin
+    wt_client c = new(i % 2, i % 3, 7700 + i);
+    wt_packet p = c.syn();
+    p.bad_tcp_csum = 1;
+    early.push_back(send(p, 2));
+  end
+  wait_idle();
+
+  tx_ready_percent = 0;
+  model.tx_drops_allowed = 1;
+  wait_cycles(4);
+  for (int i = 0; i < 40; i++) held.push_back(send(spoofed_syn(7800 + i, i % 2, 64), 1));
+  for (int i = 0; i < 12; i++) begin
+    wt_client c = new(i % 2, i % 3, 7900 + i);
+    wt_packet p = c.syn();
+    p.bad_tcp_csum = 1;
+    late.push_back(send(p, i % 3));
+  end
+  while (rx_queue.size() > 0 || rx_next != null || rx_current != null) @(posedge clk);
+  wait_cycles(500);
+
+  // the queue drains from here, so idle counts from the release
+  tx_ready_percent = 100;
+  last_activity = cycle;
+  wait_idle();
+  model.finish(cycle);
+
+  // The model cannot see the queue level, so it takes an unanswered bad SYN as a bad
+  // SYN. Every late one found the queue full, which makes it a transmit drop.
+  foreach (late[i]) begin
+    wt_frame_rec f = late[i];
+    if (f.seen != SEEN_NONE) begin
+      tb_error($sformatf("bad SYN %0d was answered", f.serial));
+    end else if (f.final_outcome != null && f.final_outcome.kind == KIND_ANSWER &&
+                 f.final_outcome.bad_syn) begin
+      model.counters[CNT_DROP_BAD_SYN]--;
+      model.counters[CNT_SYNACK_TX_DROP]++;
+    end
+  end
+  foreach (early[i]) if (early[i].seen != SEEN_NONE) tb_error("bad SYN answered");
+  foreach (held[i]) if (held[i].seen == SEEN_SYNACK) sent++;
+  $display("queue full: %0d of %0d held SYNs answered", sent, held.size());
+  expect_at_least(sent, 32, "SYN-ACKs held in the builder queue");
+
+  reg_read("COUNTER_LO", CNT_DROP_BAD_SYN, low);
+  reg_read("COUNTER_HI", CNT_DROP_BAD_SYN, high);
+  if ({high, low} != 64'(early.size()))
+    tb_error($sformatf("DROP_BAD_SYN %0d, expected %0d", {high, low}, early.size()));
+  reg_read("COUNTER_LO", CNT_SYNACK_TX_DROP, low);
+  reg_read("COUNTER_HI", CNT_SYNACK_TX_DROP, high);
+  if ({high, low} != 64'(held.size() + late.size() - sent))
+    tb_error($sformatf("SYNACK_TX_DROP %0d, expected %0d", {high, low},
+                       held.size() + late.size() - sent));
+endtask
+
 // ------------------------------------------------------------------ selection
 
 task automatic run_test(string name);
@@ -1604,6 +1866,10 @@ task automatic run_test(string name);
     "arbiter": test_arbiter();
     "tsval": test_tsval();
     "ip6_ext": test_ip6_ext();
+    "class_columns": test_class_columns();
+    "straddle_options": test_straddle_options();
+    "exception_meter": test_exception_meter();
+    "bad_syn_queue_full": test_bad_syn_queue_full();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
