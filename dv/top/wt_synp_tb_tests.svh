@@ -1639,14 +1639,17 @@ endtask
 // same layouts, which start at byte 82.
 function automatic bytes_t straddle_layout(int layout, bit [31:0] tsval, bit [7:0] shift);
   case (layout)
-    0: return {opt_ws(shift), opt_nops(1), opt_mss(16'd1400), opt_sackp(), opt_nops(2), opt_ts(tsval, 0)};
+    0: return {opt_ws(shift), opt_nops(1), opt_mss(16'd1400), opt_sackp(), opt_nops(2),
+               opt_ts(tsval, 0)};
     1: return {opt_nops(1), opt_ws(shift), opt_mss(16'd1300), opt_sackp(), opt_ts(tsval, 0)};
     2: return {opt_ts(tsval, 0), opt_mss(16'd1460), opt_nops(1), opt_ws(shift), opt_sackp()};
-    3: return {opt_nops(1), opt_ts(tsval, 0), opt_nops(1), opt_ws(shift), opt_mss(16'd1220), opt_sackp()};
+    3: return {opt_nops(1), opt_ts(tsval, 0), opt_nops(1), opt_ws(shift), opt_mss(16'd1220),
+               opt_sackp()};
     4: return {opt_ws(shift), opt_ts(tsval, 0)};
     5: return {opt_nops(1), opt_ts(tsval, 0), opt_mss(16'd536)};
     6: return {opt_ws(shift), opt_unknown(8'd30, 6), opt_mss(16'd1440), opt_ts(tsval, 0)};
-    default: return {opt_nops(1), opt_ts(tsval, 0), opt_sackp(), opt_nops(1), opt_ws(shift), opt_mss(16'd1360)};
+    default: return {opt_nops(1), opt_ts(tsval, 0), opt_sackp(), opt_nops(1), opt_ws(shift),
+                     opt_mss(16'd1360)};
   endcase
 endfunction
 
