@@ -214,8 +214,8 @@ the requirements and the budgets before the RTL changed.
      - A first fragment with fewer than 20 bytes of TCP, a TCP fragment at
        offset 1, and an IPv6 later fragment whose next header is an
        extension header are possible SYNs.
-     - ``top_cases`` and ``top_ip6_ext`` (listed as known issues until the
-       parser rule lands), and the no-SYN-to-host check of every test.
+     - ``top_cases``, ``top_ip6_ext`` and ``parser_fragments``, and the
+       no-SYN-to-host check of every test.
    * - R2
      - A SYN with AH, so with unknown ports, matched a lower-index entry of
        the same address in mode off and passed, while the service's own
@@ -228,7 +228,7 @@ the requirements and the budgets before the RTL changed.
        did not count, so a threshold entry never engaged on such a flood.
      - high
      - Meters also count exceptions that are possibly a SYN.
-     - ``ctrl_unit`` (the request's count bit), ``top_threshold``.
+     - ``top_exception_meter``.
    * - R4
      - An engaged entry "engaged again" in every window of a flood, so its
        grace period restarted and never ended.
@@ -273,7 +273,8 @@ the requirements and the budgets before the RTL changed.
        matched two counters, which broke frame conservation.
      - low
      - It counts in ``SYNACK_TX_DROP`` only.
-     - Frame conservation at the end of every top-level test.
+     - ``top_bad_syn_queue_full``, and frame conservation at the end of
+       every top-level test.
    * - R10
      - ``POLICY_COMMIT`` with byte 0 above 16 but bits 4:0 below 17 had two
        readings, and monitor mode claimed no state change while its meter
