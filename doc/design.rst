@@ -74,11 +74,11 @@ hop-by-hop header with *Hdr Ext Len* 1 followed by a fragment header puts
 the TCP header 24 bytes after the fixed IPv6 header, the third of the seven
 positions.
 
-Three choices are ours where the specification is silent. When the second
-header's next-header byte lies past the window, the walk fails. When the
-offset of a second fragment header lies past the window, a later fragment
-cannot be told from a first one, so the walk fails unless its next header
-makes the frame not TCP either way. Bytes past the frame's end read as zero,
+The specification's rule for bytes past the window works out as follows.
+When the second header's next-header byte lies past the window, the walk
+fails. When the offset of a second fragment header lies past the window, a
+later fragment cannot be told from a first one, so the walk fails unless its
+next header makes the frame not TCP either way. Bytes past the frame's end read as zero,
 as for the IPv4 true-offset read, so a frame cut inside its extension
 headers usually walks into a third header and fails, and one cut just before
 the TCP flags reads them as zero.
@@ -97,12 +97,12 @@ total length 39 holds 19 bytes of TCP header and is possibly a SYN whatever
 its flags say, while one with total length 40 is possibly a SYN only when it
 has SYN set.
 
-Two more choices are ours. Behind a later fragment, every next header that
-the walk knows counts as an extension header, including the seven that fail
-the walk, so a later fragment followed by AH is possibly a SYN just as a
-whole frame with AH is. An IPv6 fragment header with offset zero and M clear
-(an atomic fragment) does not make a first fragment, so only the flags can
-make such a frame possibly a SYN.
+Behind a later fragment, every next header that the walk knows counts as
+an extension header, including the seven that fail the walk, so a later
+fragment followed by AH is possibly a SYN just as a whole frame with AH is.
+An IPv6 fragment header with offset zero and M clear (an atomic fragment)
+does not make a first fragment, so only the flags can make such a frame
+possibly a SYN.
 
 The option parser decodes all 40 byte positions as if an option started at
 each, then walks them in a start chain of four stages with ten positions
