@@ -354,3 +354,135 @@ added about 700 cells for the multiplexers in front of it. A flag per meter
 for a count above ``RATE_LOW``, set by one shared compare, saved about 300
 gates but put the compare in front of the pick, and the buffers that synthesis
 then added made the unit about 180 cells larger.
+
+Area
+----
+
+The block is 160,430 standard cells in ``make synth`` against the
+specification's limit of 150,000, with +509 ps of setup slack on data pins
+at the slow corner. The table below is the breakdown of ``make
+synth-breakdown``, which keeps every submodule as its own module so that
+each can be counted. Optimization stops at those boundaries, so its total
+is 179,235 and every row reads high, most of all in the two hashers, whose
+SipHash rounds are flattened into the unit in ``make synth``. Flops are
+every kind of register cell, buffers are the buffers synthesis inserted, and
+logic is the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Unit or instance
+     - Cells
+     - Flops
+     - Buffers
+     - Logic
+   * - Flow hasher, 28 rounds of about 1,250 cells
+     - 39,538
+     - 10,462
+     - 126
+     - 28,950
+   * - Cookie engine, 16 rounds of about 1,220 cells
+     - 24,201
+     - 5,722
+     - 309
+     - 18,170
+   * - Register unit
+     - 35,049
+     - 6,574
+     - 2,644
+     - 25,831
+   * - \  policy match and rate meters
+     - 23,378
+     - 4,227
+     - 1,868
+     - 17,283
+   * - \  register file
+     - 5,388
+     - 940
+     - 467
+     - 3,981
+   * - \  counters, epoch, AXI4-Lite slave
+     - 6,278
+     - 1,407
+     - 309
+     - 4,562
+   * - Parser and realigner
+     - 24,607
+     - 4,980
+     - 2,134
+     - 17,493
+   * - \  option parser
+     - 10,924
+     - 1,605
+     - 1,516
+     - 7,803
+   * - \  checksums
+     - 5,710
+     - 250
+     - 181
+     - 5,279
+   * - \  header decode and IPv6 walk, realigner, frame tracking, record
+     - 7,973
+     - 3,125
+     - 437
+     - 4,411
+   * - Cuckoo filter logic
+     - 20,129
+     - 1,731
+     - 2,083
+     - 16,315
+   * - \  relocation chain
+     - 7,625
+     - 414
+     - 759
+     - 6,452
+   * - \  command engine
+     - 3,858
+     - 378
+     - 436
+     - 3,044
+   * - \  lookup, stash, sweep, scoreboard, banks, glue
+     - 8,646
+     - 939
+     - 888
+     - 6,819
+   * - SYN-ACK builder and queue
+     - 15,664
+     - 1,362
+     - 2,341
+     - 11,961
+   * - Verdict, pending table, delay line
+     - 11,561
+     - 2,174
+     - 1,538
+     - 7,849
+   * - \  pending table
+     - 9,607
+     - 1,478
+     - 781
+     - 7,348
+   * - Host FIFO and commands
+     - 5,772
+     - 1,046
+     - 611
+     - 4,115
+   * - TX arbiter
+     - 2,702
+     - 593
+     - 838
+     - 1,271
+
+The rework from 225,239 cells took the whole-table staged policy copy, 19
+of the 29 counters and the 32-bit grace and age timers out of the register
+unit and the pending table, moved the parser's header record out of a
+shallow RAM into plain stages, shared the filter's bucket decode between
+its two engines, replaced the arbiter's two-entry skid buffer with one
+output register, and gave the SipHash adders Brent-Kung carry lookahead,
+which their slack allows. What is left over the limit sits mostly in state
+that must hold its value: the policy table, thresholds and meters of the
+register unit and the pending table's keys are about 4,200 flops, and
+ASAP7 has no enable flop, so each also carries a hold multiplexer. Clock
+gating behind a wrapper would remove those multiplexers and is the next
+step, but it changes the plan's reset and timing closure and was not taken
+in this revision.
