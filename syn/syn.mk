@@ -40,3 +40,6 @@ synth-breakdown:
 
 synth-clean:
 	rm -rf $(SYN_WORK)
+
+include $(SYN_DIR)/pnr.mk
+include $(SYN_DIR)/gl.mk

@@ -1,0 +1,40 @@
+# make pnr: stock OpenROAD flow through routing, one unit at a time
+
+PNR_UNITS ?= wt_tx_arbiter
+PNR_WORK ?= $(SYN_REPO_DIR)/build/pnr
+# die edge per port bit, in micrometres
+PNR_PIN_PITCH ?= 0.3
+PNR_UTILIZATION ?= 40
+
+PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_DIR)/config.mk \
+  WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(1)
+PNR_BASE = asap7/$(1)/base
+
+.PHONY: pnr pnr-report pnr-clean
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set"; exit 1; }
+	status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory -f $(SYN_REPO_DIR)/Makefile pnr-$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory -f $(SYN_REPO_DIR)/Makefile pnr-report && exit $$status
+
+# The die is sized for the cells or for the ports, whichever needs more,
+# because a unit with wide streams on a die sized by utilization alone packs
+# its pins too tightly to route.
+pnr-%:
+	$(call PNR_FLOW,$*) synth
+	set -e; area=$$($(SYN_PYTHON) $(SYN_DIR)/pnr_floorplan.py --top $* --pin-pitch $(PNR_PIN_PITCH) \
+	  --utilization $(PNR_UTILIZATION) $(PNR_WORK)/results/$(call PNR_BASE,$*)/1_2_yosys.v \
+	  $(PNR_WORK)/reports/$(call PNR_BASE,$*)/synth_stat.txt); \
+	echo "$* floorplan: $$area"; \
+	$(call PNR_FLOW,$*) CORE_UTILIZATION= DIE_AREA="$${area%%;*}" CORE_AREA="$${area##*;}" \
+	  $(PNR_WORK)/logs/$(call PNR_BASE,$*)/6_report.log
+	set -o pipefail; $(call PNR_FLOW,$*) RUN_SCRIPT=$(SYN_DIR)/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check run \
+	  | grep '^pnr ' > $(PNR_WORK)/reports/$(call PNR_BASE,$*)/pnr_check.txt
+
+pnr-report:
+	$(SYN_PYTHON) $(SYN_DIR)/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS)
+
+pnr-clean:
+	rm -rf $(PNR_WORK)
