@@ -2,7 +2,8 @@
 
 GL_NETLIST ?= $(SYN_WORK)/results/asap7/$(SYN_DESIGN)/base/1_2_yosys.v
 GL_WORK ?= $(SYN_REPO_DIR)/build/gl
-GL_CYCLES ?= 400
+# past the end of the filter's reset flush, which takes 2,048 cycles
+GL_CYCLES ?= 3000
 GL_TIMEOUT ?= 3600
 GL_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_SOURCES = $(SYN_REPO_DIR)/dv/gl/wt_synp_gl_tb.sv $(SYN_REPO_DIR)/dv/gl/fakeram7.v \
