@@ -184,16 +184,16 @@ module wt_synp_gl_tb;
 
     if (cycle + 1 >= FRAME_START && cycle + 1 < FRAME_START + FRAME_BEATS) begin
       mac_rx_tvalid <= 1'b1;
-      mac_rx_tdata <= frame_data[cycle+1-FRAME_START];
-      mac_rx_tkeep <= frame_keep[cycle+1-FRAME_START];
-      mac_rx_tlast <= cycle + 1 == FRAME_START + FRAME_BEATS - 1;
-      mac_rx_tuser <= 1'b0;
+      mac_rx_tdata  <= frame_data[cycle+1-FRAME_START];
+      mac_rx_tkeep  <= frame_keep[cycle+1-FRAME_START];
+      mac_rx_tlast  <= cycle + 1 == FRAME_START + FRAME_BEATS - 1;
+      mac_rx_tuser  <= 1'b0;
     end else begin
       mac_rx_tvalid <= 1'b0;
-      mac_rx_tdata <= {DATA_W{1'bx}};
-      mac_rx_tkeep <= {KEEP_W{1'bx}};
-      mac_rx_tlast <= 1'bx;
-      mac_rx_tuser <= 1'bx;
+      mac_rx_tdata  <= {DATA_W{1'bx}};
+      mac_rx_tkeep  <= {KEEP_W{1'bx}};
+      mac_rx_tlast  <= 1'bx;
+      mac_rx_tuser  <= 1'bx;
     end
   end
 
@@ -227,8 +227,8 @@ module wt_synp_gl_tb;
       else if (host_rx_tlast !== (beats_out == FRAME_BEATS - 1)) fail("Host RX tlast differs");
       else
         for (int i = 0; i < KEEP_W; i++)
-          if (frame_keep[beats_out][i] && host_rx_tdata[i*8+:8] !== frame_data[beats_out][i*8+:8])
-            fail("Host RX data byte differs");
+        if (frame_keep[beats_out][i] && host_rx_tdata[i*8+:8] !== frame_data[beats_out][i*8+:8])
+          fail("Host RX data byte differs");
       beats_out = beats_out + 1;
     end
   end
