@@ -31,7 +31,7 @@ pnr-%:
 	  $(PNR_WORK)/reports/$(call PNR_BASE,$*)/synth_stat.txt); \
 	echo "$* floorplan: $$area"; \
 	$(call PNR_FLOW,$*) CORE_UTILIZATION= DIE_AREA="$${area%%;*}" CORE_AREA="$${area##*;}" \
-	  $(PNR_WORK)/logs/$(call PNR_BASE,$*)/6_report.log
+	  $(PNR_WORK)/logs/$(call PNR_BASE,$*)/6_report.log $(PNR_WORK)/results/$(call PNR_BASE,$*)/6_final.sdc
 	set -o pipefail; $(call PNR_FLOW,$*) RUN_SCRIPT=$(SYN_DIR)/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check run \
 	  | grep '^pnr ' > $(PNR_WORK)/reports/$(call PNR_BASE,$*)/pnr_check.txt
 
