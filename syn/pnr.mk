@@ -17,9 +17,9 @@ PNR_BASE = asap7/$(1)/base
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME is not set"; exit 1; }
 	status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory -f $(SYN_REPO_DIR)/Makefile pnr-$$unit || status=1; \
+	  $(MAKE) --no-print-directory -C $(SYN_REPO_DIR) pnr-$$unit || status=1; \
 	done; \
-	$(MAKE) --no-print-directory -f $(SYN_REPO_DIR)/Makefile pnr-report && exit $$status
+	$(MAKE) --no-print-directory -C $(SYN_REPO_DIR) pnr-report && exit $$status
 
 # The die is sized for the cells or for the ports, whichever needs more,
 # because a unit with wide streams on a die sized by utilization alone packs
