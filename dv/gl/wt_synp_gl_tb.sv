@@ -137,8 +137,8 @@ module wt_synp_gl_tb;
   endtask
 
   // test frame
-  // A frame of an unknown EtherType is forwarded whatever the policy, so it
-  // needs no register setup. The second beat holds 6 bytes.
+  // Every policy is off after reset, so a frame of an unknown EtherType is
+  // forwarded without any register setup. The second beat holds 6 bytes.
   initial begin
     frame_data[0] = {16{32'h5a3c_c3a5}};
     frame_data[0][12*8+:16] = 16'hb588;
