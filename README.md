@@ -91,7 +91,15 @@ on PATH. `make test` alone runs the same tests on uninstrumented binaries.
 and `dv/coverage/README.rst` has the details. `make mutants` applies every
 row of the mutant table to a copy and runs its test. `make synth` needs the
 OpenROAD flow in `$FLOW_HOME`, and `make synth-breakdown` repeats it with
-every submodule kept, for the per-submodule cell count.
+every submodule kept, for the per-submodule cell count. `make gl` simulates
+the netlist of `make synth` in Icarus with the platform's cell models and
+our own models of the RAM macros (`dv/gl/`), from X, and checks that every
+control output is known in reset and after it and that one frame crosses to
+Host RX in 64 cycles. `make pnr` takes the units named in `PNR_UNITS` one at
+a time through the stock flow from the same configuration and SDC, with the
+die sized for the unit's cells or its port count, and reads routing, DRC and
+setup and hold slack at both corners from the reports. The block is far
+past 40,000 cells, so layout runs unit by unit.
 
 ## Measured results
 
@@ -109,6 +117,7 @@ revision. `make synth` figures are before placement at the slow corner.
 | Standard cells excluding macros | under 150,000 | 160,430 (over, known issue) | `make synth` |
 | Worst setup slack on data pins, slow corner, before placement | not negative | +509 ps | `make synth` |
 | Line and branch coverage of `rtl/` | 90% | see `make coverage-check` | `make coverage-check` |
+| Layout of the TX arbiter: nets routed, router DRC, worst setup and hold slack at WC and BC | all routed, none, not negative | 5,011 of 5,011, 0, +514.7/+17.2 ps (WC), +741.9/+35.2 ps (BC) | `make pnr` |
 
 Cells per unit from the same `make synth` run, with the budgets that sum to
 140,000 and leave room for placement buffering:
@@ -144,10 +153,10 @@ run in `make mutants`.
 | Item | Reason |
 |---|---|
 | Cell count over 150,000 | 160,430 in `make synth` after two rework attempts this revision (167,282, then 160,430), from 225,239. The register unit is 33,675 against a budget of 12,000: about 3,300 bits of policy table, thresholds and meter state must hold their value, and without clock gating each costs a flop and a hold multiplexer. Clock-gate wrappers, or a smaller policy or pending table, are a change of the plan and were not made. The SYN-ACK builder (full TCP checksum tree over the new header), filter, verdict and parser are also over their lines. |
-| `make pnr` not run | A trial on the TX arbiter alone showed that unit-level layout needs a die sized for the pin count and port timing against a clock with the neighbours' tree latency. No layout, hold, DRC or placed timing figure exists. |
-| Gate-level check | The synthesized netlist has not been simulated. |
+| `make pnr` on one unit only | Only the TX arbiter has been taken through layout. The other units have not been run, so no placed or routed figure exists for them. |
+| Gate-level test | `make gl` checks reset and one forwarded frame on the netlist. No top-level test of `make test` has been run on the netlist. |
 | Formal depth | The filter's no-false-negative property is proved to depth 17 at reduced size, which reaches the first lookup after a completed insert but no relocation chain. Relocation is covered in simulation. |
 | Relocation step over 4 cycles | A step takes 4 cycles when no lookup or command holds its bank, more when one does. |
 | Maintenance starvation | Lookups have absolute priority, so two flows alternating on one bank every cycle can hold off maintenance on that bank indefinitely. The keyed hash makes this hard to aim for, but it is not bounded. |
 | Soak and host drops | The reference model cannot tell a frame dropped at a full host FIFO from one dropped by the verdict, so the soak keeps Host RX ready at 75% or more and halves the load while it is low. |
-| Release 1.0 | Waits for the cell count, `make pnr` and the gate-level check above. |
+| Release 1.0 | Waits for the cell count and the layout of every unit above. |
