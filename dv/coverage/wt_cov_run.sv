@@ -10,10 +10,12 @@ module wt_cov_run #(
   initial begin
     string test;
     string seed;
+    string soak_seed;
     string name;
     if (!$value$plusargs("test=%s", test)) test = "default";
     name = test;
     if ($value$plusargs("seed=%s", seed)) name = {name, "_s", seed};
+    if ($value$plusargs("soak_seed=%s", soak_seed)) name = {name, "_k", soak_seed};
     name = $sformatf("%s/%s_i%0d.dat", `WT_COVERAGE_DIR, name, INDEX_W);
     wt_cov_data_file(name);
   end
