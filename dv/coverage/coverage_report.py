@@ -27,7 +27,7 @@ def count_runs(paths):
 
 
 def read_exclusions(path):
-    # code FILE REGEX REASON, or bin NAME REASON
+    # code FILE REGEX REASON, bin NAME REASON or gap NAME REASON
     entries = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -36,7 +36,7 @@ def read_exclusions(path):
                 continue
             kind = line.split(None, 1)[0]
             fields = line.split(None, 3 if kind == "code" else 2)
-            if kind not in ("code", "bin") or len(fields) != (4 if kind == "code" else 3):
+            if kind not in ("code", "bin", "gap") or len(fields) != (4 if kind == "code" else 3):
                 raise CoverageError("%s:%d: not an exclusion with a reason" % (path, number))
             entry = {"where": "%s:%d" % (path, number), "kind": kind, "name": fields[1],
                      "used": 0}
@@ -118,7 +118,7 @@ def check(args, out):
                     entry["used"] += 1
                     excluded.add(key)
     for entry in exclusions:
-        if entry["kind"] == "bin" and entry["name"] in bins:
+        if entry["kind"] in ("bin", "gap") and entry["name"] in bins:
             entry["used"] += 1
     stale = [entry["where"] for entry in exclusions if not entry["used"]]
     if stale:
@@ -152,9 +152,17 @@ def check(args, out):
 
     required = sorted(name for name in bins if name not in waived_bins)
     missed = [name for name in required if bins[name] == 0]
+    gaps = {entry["name"] for entry in exclusions if entry["kind"] == "gap"}
     out("cover bins: %d of %d required bins hit" % (len(required) - len(missed), len(required)))
     for name in missed:
-        out("  never hit: %s" % name)
+        out("  never hit%s: %s" % (", known gap" if name in gaps else "", name))
+    # a known gap is listed in the known issues and does not fail the check,
+    # but one that is hit again must leave the list
+    for name in sorted(gaps):
+        if bins[name]:
+            out("  known gap now hit, remove it from the exclusions: %s" % name)
+            passed = False
+    missed = [name for name in missed if name not in gaps]
     for name in sorted(waived_bins):
         out("  excluded: %s (%d hits)" % (name, bins[name]))
     passed &= not missed
