@@ -39,7 +39,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab.log -c scripts/elab.tcl
 
 # test: top-level and filter unit tests on fixed seeds
-TEST_LISTS := dv/budget/tests.txt dv/ctrl/tests.txt dv/parser/tests.txt dv/filter/tests.txt dv/top/tests.txt
+TEST_LISTS := dv/budget/tests.txt dv/ctrl/tests.txt dv/elab/tests.txt dv/parser/tests.txt dv/filter/tests.txt dv/top/tests.txt
 
 test: build-budget build-ctrl build-parser build-filter build-top
 	scripts/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --results $(BUILD)/results \

@@ -12,7 +12,7 @@ import sys
 
 UNITS = ["parser", "hash", "filter", "verdict", "host", "tx", "ctrl"]
 TABLE = "dv/mutants/mutants.tsv"
-TEST_LISTS = ["dv/filter/tests.txt", "dv/top/tests.txt", "dv/ctrl/tests.txt", "dv/parser/tests.txt"]
+TEST_LISTS = ["dv/filter/tests.txt", "dv/top/tests.txt", "dv/ctrl/tests.txt", "dv/parser/tests.txt", "dv/elab/tests.txt"]
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # fixed operator list, tried in this order on each drawn line
