@@ -114,8 +114,9 @@ revision. `make synth` figures are before placement at the slow corner.
 | False positives of absent flows at 95% occupancy | at most 0.25% | 0.179% and 0.192% of 100,000 | `make test` (`filter_full_95`, `top_measure_fill_fp`) |
 | Insert failures at 95%, back-to-back fill and churn at the command rate | at most 1 in 10,000 | 0 of 249,037 (back-to-back fill), 0 of 1,177 (churn) | `make test` (`top_measure_fill_fp`, `top_measure_flood`, `filter_full_95`) |
 | Stored state per connection at 95% | at most 13 bits | 12.64 bits (installed tile bits 15.40) | `make test` (`budget_state_bits`) |
-| Standard cells excluding macros | under 150,000 | 160,430 (over, known issue) | `make synth` |
-| Worst setup slack on data pins, slow corner, before placement | not negative | +509 ps | `make synth` |
+| Standard cells excluding macros | under 150,000 | 160,996 (over, known issue) | `make synth` |
+| Worst setup slack on data pins, slow corner, before placement | not negative | +374 ps | `make synth` |
+| Netlist from X: control outputs known in and after reset, one frame to Host RX in 64 cycles | all known, 64 cycles | pass, 3,000 cycles | `make gl` |
 | Line and branch coverage of `rtl/` | 90% | see `make coverage-check` | `make coverage-check` |
 | Layout of the TX arbiter: nets routed, router DRC, worst setup and hold slack at WC and BC | all routed, none, not negative | 5,011 of 5,011, 0, +514.7/+17.2 ps (WC), +741.9/+35.2 ps (BC) | `make pnr` |
 
@@ -124,16 +125,16 @@ Cells per unit from the same `make synth` run, with the budgets that sum to
 
 | Unit | Cells | Flops | Budget |
 |---|---|---|---|
-| Flow hasher (`wt_flow_hash`) | 31,834 | 10,398 | 37,000 |
+| Flow hasher (`wt_flow_hash`) | 31,777 | 10,398 | 37,000 |
 | Cookie engine (`wt_cookie`) | 19,778 | 5,616 | 21,000 |
-| Parser and realigner (`wt_rx_parser`) | 22,251 | 4,792 | 22,000 |
+| Parser and realigner (`wt_rx_parser`) | 22,855 | 4,793 | 22,000 |
 | Cuckoo filter logic (`wt_cuckoo_filter`) | 18,727 | 1,726 | 16,000 |
-| Verdict, pending table, delay line (`wt_verdict`) | 11,326 | 2,151 | 10,000 |
+| Verdict, pending table, delay line (`wt_verdict`) | 11,345 | 2,151 | 10,000 |
 | Host FIFO and commands (`wt_host_if`) | 5,703 | 1,046 | 7,000 |
 | SYN-ACK builder and queue (`wt_synack`) | 14,422 | 1,362 | 12,000 |
 | TX arbiter (`wt_tx_arbiter`) | 2,702 | 593 | 3,000 |
 | Registers, epoch, policy, meters, counters (`wt_ctrl`) | 33,675 | 6,574 | 12,000 |
-| Total | 160,430 | 34,258 | 140,000 (limit 150,000) |
+| Total | 160,996 | 34,259 | 140,000 (limit 150,000) |
 
 The RAMs map to 48 fakeram7_2048x39 tiles for the filter banks, 22
 fakeregfile_128x64 and 41 fakeregfile_64x64. Adders use Brent-Kung carry
@@ -152,9 +153,10 @@ run in `make mutants`.
 
 | Item | Reason |
 |---|---|
-| Cell count over 150,000 | 160,430 in `make synth` after two rework attempts this revision (167,282, then 160,430), from 225,239. The register unit is 33,675 against a budget of 12,000: about 3,300 bits of policy table, thresholds and meter state must hold their value, and without clock gating each costs a flop and a hold multiplexer. Clock-gate wrappers, or a smaller policy or pending table, are a change of the plan and were not made. The SYN-ACK builder (full TCP checksum tree over the new header), filter, verdict and parser are also over their lines. |
+| Cell count over 150,000 | 160,996 in `make synth` after two rework attempts this revision (167,282, then 160,430, and 160,996 once the parser took the fragment rules of the last review), from 225,239. The register unit is 33,675 against a budget of 12,000: about 3,300 bits of policy table, thresholds and meter state must hold their value, and without clock gating each costs a flop and a hold multiplexer. Clock-gate wrappers, or a smaller policy or pending table, are a change of the plan and were not made. The SYN-ACK builder (full TCP checksum tree over the new header), filter, verdict and parser are also over their lines. |
 | `make pnr` on one unit only | Only the TX arbiter has been taken through layout. The other units have not been run, so no placed or routed figure exists for them. |
-| Gate-level test | `make gl` checks reset and one forwarded frame on the netlist. No top-level test of `make test` has been run on the netlist. |
+| Gate-level test | `make gl` checks reset and one forwarded frame on the netlist. No test of `make test` has been run on the netlist. |
+| Cover bin not hit | No test ends a relocation chain by deleting the fingerprint in its victim register (`chain_end_cg.reason_cp.deleted`). It is listed as a known gap in `dv/coverage/exclusions.txt`, so `make coverage-check` reports it without failing. |
 | Formal depth | The filter's no-false-negative property is proved to depth 17 at reduced size, which reaches the first lookup after a completed insert but no relocation chain. Relocation is covered in simulation. |
 | Relocation step over 4 cycles | A step takes 4 cycles when no lookup or command holds its bank, more when one does. |
 | Maintenance starvation | Lookups have absolute priority, so two flows alternating on one bank every cycle can hold off maintenance on that bank indefinitely. The keyed hash makes this hard to aim for, but it is not bounded. |
