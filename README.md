@@ -142,12 +142,14 @@ lookahead through `SYNTH_OPERATIONS_ARGS` (`syn/config.mk` says why). The
 ABC area script (`ABC_AREA=1`) was tried and gave more cells, so it is not
 used.
 
-Verification status: 47 top-level tests (four of them the random soak on
-fixed seeds), the register unit test, 23 filter unit tests and the state
-budget test run in `make test`, every one from random initial state. The
-formal jobs of `make formal` and what each proves, unbounded or to which
+Verification status: 46 top-level tests (four of them the random soak on
+fixed seeds), 23 filter unit tests, the register unit test, the parser
+fragment test, the SYN-ACK builder's elaboration check and the state
+budget test run in `make test`, the simulations from random initial state.
+The formal jobs of `make formal` and what each proves, unbounded or to which
 depth, are listed in `formal/README.rst`. The 30 rows of the mutant table
-run in `make mutants`.
+run in `make mutants`: 28 are killed by the test each names, and two are
+waived as equivalent in `dv/mutants/waivers.txt`.
 
 ## Known issues
 
