@@ -91,7 +91,10 @@ on PATH. `make test` alone runs the same tests on uninstrumented binaries.
 and `dv/coverage/README.rst` has the details. `make mutants` applies every
 row of the mutant table to a copy and runs its test. `make synth` needs the
 OpenROAD flow in `$FLOW_HOME`, and `make synth-breakdown` repeats it with
-every submodule kept, for the per-submodule cell count. `make gl` simulates
+every submodule kept, for the per-submodule cell count. A clean-clone
+`.ci/run` took 23 minutes on an 8-core machine shared with other builds,
+most of it in `top_measure_flood` (6 minutes) and the instrumented build.
+`make gl` simulates
 the netlist of `make synth` in Icarus with the platform's cell models and
 our own models of the RAM macros (`dv/gl/`), from X, and checks that every
 control output is known in reset and after it and that one frame crosses to
