@@ -145,10 +145,10 @@ def update(args):
     for row in read_table():
         lines = open(row["file"]).read().split("\n") if os.path.exists(row["file"]) else []
         index = int(row["line"]) - 1
-        if index < len(lines) and " ".join(lines[index].split()) == " ".join(row["old"].split()):
+        old = " ".join(row["old"].split())
+        if index < len(lines) and " ".join(lines[index].split()) == old:
             kept.append(row)
             continue
-        old = " ".join(row["old"].split())
         found = [n for n, text in enumerate(lines, 1)
                  if " ".join(text.split("//", 1)[0].split()) == old]
         if len(found) == 1:
@@ -186,13 +186,14 @@ def copy_tree(root):
     os.symlink(os.path.abspath("build/venv"), os.path.join(root, "build", "venv"))
 
 
+def binary_of(command):
+    """The file a test command runs: the script's first argument, or the command itself."""
+    return command[1] if command[0].endswith(".sh") else command[0]
+
+
 def binaries(rows):
-    names = set()
-    for row in rows:
-        command = test_command(row["test"])
-        if command:
-            names.add(command[1] if command[0].endswith(".sh") else command[0])
-    return sorted(names)
+    commands = [test_command(row["test"]) for row in rows]
+    return sorted({binary_of(command) for command in commands if command})
 
 
 def warm(rows, work, make_jobs):
@@ -227,7 +228,7 @@ def run_row(row, work, make_jobs):
         command = test_command(row["test"])
         if command is None:
             return "no such test"
-        binary = command[1] if command[0].endswith(".sh") else command[0]
+        binary = binary_of(command)
         build = ["make", "-C", root, "BUILD=build", "JOBS=%d" % make_jobs, binary]
     result = subprocess.run(build, capture_output=True, text=True)
     log = result.stdout + result.stderr
