@@ -332,16 +332,16 @@ clears the status of every cut frame, and both tests pass.
        SYN finds the queue full. The block counts from admission at the
        verdict, as the design notes say. It answers that SYN and drops the
        next one, which arrives after the SYN-ACK has left. With the
-       SYN-ACK leaving K cycles after the first beat, the block answers the
-       SYN for K up to 58 and drops it from 59 on. The other rules of the
-       change hold: bad SYNs give their credit back and leave at the head,
-       bad entries behind a held SYN-ACK fill the 32 entries, and a
-       two-beat SYN-ACK counts until its last beat is taken.
+       SYN-ACK's last beat taken K cycles after the first beat, the block
+       answers the SYN for K up to 59 and drops it from 60 on. The other
+       rules of the change hold: bad SYNs give their credit back and leave
+       at the head, bad entries behind a held SYN-ACK fill the 32 entries,
+       and a two-beat SYN-ACK counts until its last beat is taken.
      - low
-     - Fixed in the specification, which now names the SYN's decision, 58
-       cycles after its first beat, as the cycle it finds the queue full
-       and its SYN-ACK starts to count. Only the choice of the dropped SYN
-       changes, and every drop is still counted.
+     - Fixed in the specification, which now names the cycle 60 cycles
+       after the SYN's first beat as the one in which it finds the queue
+       full and its SYN-ACK starts to count. Only the choice of the dropped
+       SYN changes, and every drop is still counted.
      - ``top_spec_synack_credit_start`` (the SYN-ACK leaves 20 cycles
        after the first beat) and ``top_spec_synack_credit_late`` (80
        cycles), ``top_spec_synack_credit`` and ``top_spec_synack_queue``.

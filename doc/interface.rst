@@ -173,11 +173,12 @@ host, turned into a SYN-ACK, or dropped.
 Forwarding latency
 ~~~~~~~~~~~~~~~~~~
 
-A beat accepted on MAC RX in cycle *k* appears on Host RX in cycle
-*k* + D, where D = 64, whenever ``host_rx_tready`` has been high since the
-frame's first beat reached the host FIFO and the FIFO held no earlier beat
-then. A backlog adds its own drain time. D is the same for every beat and
-every frame length. ``make test`` measures it in the latency test.
+Take a frame whose first beat is accepted on MAC RX in cycle *k*. Each of
+its beats appears on Host RX D = 64 cycles after it was accepted, whenever
+``host_rx_tready`` has been high since the frame's first beat reached the
+host FIFO in cycle *k* + 60 and the FIFO held no earlier beat then. A
+backlog adds its own drain time. D is the same for every beat and every
+frame length. ``make test`` measures it in the latency test.
 
 Frame boundaries on MAC RX
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -266,7 +267,7 @@ with offset 0 and M clear (an atomic fragment) is not a first fragment,
 because nothing follows it: its flags are read at the true offset, and a
 short TCP header does not make it possibly a SYN. An exception frame's ports are read at the true offset
 where the TCP header was found (IPv4 options, first fragments, walked IPv6
-chains); otherwise they are unknown.
+chains); otherwise, and whenever the walk fails, they are unknown.
 
 A TCP frame is *malformed* when its data offset is below 5, when the TCP
 header (data offset times 4 bytes) runs past the frame's last byte or past
@@ -282,15 +283,18 @@ skipped by their length.
 Checksums
 ~~~~~~~~~
 
-The IPv4 header checksum is checked over IHL times 4 bytes on every IPv4
-frame. The TCP checksum is checked on every TCP frame that is not an
+The IPv4 header checksum is checked over IHL times 4 bytes on every frame of
+EtherType 0x0800 with version 4 and an IHL of 5 or more, and a header that
+runs past the frame's last byte fails. Other frames report ``ip_csum_bad``
+as 0. The TCP checksum is checked on every TCP frame that is not an
 exception, over the pseudo-header and the TCP segment whose length comes
 from the IP header (total length minus IHL times 4, or the IPv6 payload
 length). TKEEP bounds the sum, so Ethernet padding is never added. A frame
-shorter than its IP length fails the TCP checksum. Checksum results and the
-MAC error are known when the TLAST beat arrives, so they never change a
-verdict. They are reported in the host metadata, and a SYN with any of the
-three errors is never answered (see SYN-ACK).
+shorter than its IP length fails the TCP checksum. ``tcp_csum_bad`` is not
+specified for a frame whose IP length is below its IP header length.
+Checksum results and the MAC error are known when the TLAST beat arrives, so
+they never change a verdict. They are reported in the host metadata, and a
+SYN with any of the three errors is never answered (see SYN-ACK).
 
 The SYN-ACK's TCP checksum is formed from sums of the SYN's own words, so
 no part of the builder sums the whole new header. Address and port swaps
@@ -677,7 +681,8 @@ Host metadata
      - Monitor mode: drop reason the proxy would have given.
    * - 134:131
      - monitor_class
-     - Monitor mode: class the proxy would have given.
+     - Monitor mode: class the proxy would have given, 0 unless
+       monitor_action is 0.
    * - 136:135
      - monitor_action
      - Monitor mode: 0 forward, 1 answer, 2 drop.
@@ -693,19 +698,20 @@ Drop reasons are 1 exception SYN, 2 malformed, 3 SYN flags, 4 no cookie.
 Host output FIFO
 ~~~~~~~~~~~~~~~~
 
-Forwarded frames pass through a 256-beat host FIFO. A frame is admitted at
-its first beat only when the FIFO has room for ``MAX_FRAME_LEN`` bytes in
-whole beats. Otherwise the whole frame is dropped and counted in
+Forwarded frames pass through a 256-beat host FIFO. A frame whose first beat
+was accepted on MAC RX in cycle *k* is admitted in cycle *k* + 60 only when
+the beats written into the FIFO before that cycle, less the beats taken on
+Host RX before it, leave room for ``MAX_FRAME_LEN`` bytes in whole beats,
+with ``MAX_FRAME_LEN`` as the logic sees it in cycle *k* + 59, which also
+sets the cut. Otherwise the whole frame is dropped and counted in
 ``HOST_DROP``. An admitted frame longer than ``MAX_FRAME_LEN`` bytes is cut
 to exactly that many bytes: the beat holding the last kept byte carries
 TLAST and a ``tkeep`` ending at that byte, the metadata's cut bit is set.
-``FWD_FRAMES`` counts admitted frames. Free space counts the FIFO's beat slots, and a beat that
-has been presented on Host RX still holds its slot until it is taken. A cut
-frame always reports zero in the three status bits, which then mean that the
-status is unknown, not that the frame is good. The status is taken with
-the frame's own TLAST as it enters the host FIFO, and the FIFO receives the
-frame's beats in order, so that beat comes after the cut beat however early
-the TLAST reached MAC RX.
+``FWD_FRAMES`` counts admitted frames. A cut frame always reports zero in
+the three status bits, which then mean that the status is unknown, not that
+the frame is good. The status is taken with the frame's own TLAST as it
+enters the host FIFO, and the FIFO receives the frame's beats in order, so
+that beat comes after the cut beat however early the TLAST reached MAC RX.
 
 SYN-ACK
 ~~~~~~~
@@ -739,12 +745,16 @@ A SYN-ACK leaves only after its SYN's TLAST has arrived with no checksum or
 MAC error. Otherwise it is discarded and counted in ``DROP_BAD_SYN``. The
 builder queue holds 32 SYN-ACKs, and a SYN that finds it full is counted in
 ``SYNACK_TX_DROP``, never as a receive drop. A SYN-ACK counts against the 32
-from its SYN's decision, 58 cycles after the SYN's first beat on MAC RX,
-until its last beat is taken on MAC TX, so a stopped MAC TX holds exactly
-32. Whether a SYN finds the queue full is therefore decided at its decision
-cycle, and a held SYN-ACK that leaves before that cycle makes room for it. One whose SYN turns out bad stops counting
-at the SYN's TLAST, but its queue entry stays until it reaches the head and
-is discarded, and a SYN also finds the queue full while all 32 entries are
+from 60 cycles after its SYN's first beat on MAC RX until its last beat is
+taken on MAC TX, so a stopped MAC TX holds exactly 32. Whether a SYN finds
+the queue full is therefore decided in that cycle, and a held SYN-ACK whose
+last beat is taken before it makes room for it. For example, with 32 held,
+one whose last beat is taken in cycle *t* makes room for a SYN whose first
+beat was in *t* - 59 but not for one whose first beat was in *t* - 60. A
+good SYN-ACK frees its entry when its last beat leaves the queue, at most
+three beats ahead of MAC TX. One whose SYN turns out bad stops counting at
+the SYN's TLAST, but its queue entry stays until it reaches the head and is
+discarded, and a SYN also finds the queue full while all 32 entries are
 taken.
 
 Transmit arbitration
@@ -976,7 +986,7 @@ per two cycles or better, except right after a ``POLICY_COMMIT`` (see
 register write timing). A byte with its ``wstrb`` bit low is not written.
 An access to an unmapped address, a write to a read-only register or a
 refused commit returns SLVERR and changes nothing; an unmapped read returns
-zero. Keys read as zero.
+zero. Keys and the commit registers read as zero with OKAY.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1011,7 +1021,7 @@ zero. Keys read as zero.
      - TIMESTAMP
      - RO
      - 0
-     - Timestamp counter.
+     - [31:0] timestamp counter.
    * - 0x020 to 0x02C
      - FLOW_KEY0 to 3
      - WO
@@ -1044,17 +1054,17 @@ zero. Keys read as zero.
      - EPOCH_PRESCALE
      - RW
      - 424,999
-     - Cycles per tick minus 1.
+     - [31:0] cycles per tick minus 1.
    * - 0x084
      - EPOCH_LENGTH
      - RW
      - 60,000
-     - Ticks per epoch.
+     - [31:0] ticks per epoch.
    * - 0x088
      - RATE_WINDOW
      - RW
      - 425,000
-     - Rate window in cycles (0 counts as 1).
+     - [31:0] rate window in cycles (0 counts as 1).
    * - 0x08C
      - GRACE_WINDOWS
      - RW
@@ -1090,7 +1100,7 @@ zero. Keys read as zero.
      - PENDING_AGE
      - RW
      - 425,000
-     - Pending-entry lifetime in cycles.
+     - [31:0] pending-entry lifetime in cycles.
    * - 0x100
      - POLICY_COMMIT
      - WO
@@ -1163,8 +1173,7 @@ zero. Keys read as zero.
 The policy registers at 0x200 to 0x21C are the one staging entry, and
 reading them returns the staged value. After reset every table entry is
 invalid with mode off, the default is off, and thresholds are the reset
-values above. A write to ``EPOCH_PRESCALE``,
-``EPOCH_LENGTH`` or ``RATE_WINDOW`` restarts that timer in the next cycle.
+values above.
 ``FLOW_KEY_COMMIT`` acts on any write whatever its ``wstrb``.
 ``POLICY_COMMIT`` and ``KEY_COMMIT`` act only when ``wstrb[0]`` is set and
 take their index or arm bits from byte 0, and ``POLICY_COMMIT`` takes
@@ -1242,6 +1251,12 @@ W. When W is itself a rollover cycle, that rollover loads what was armed
 before, and the new commit waits for the next one. A cookie operation that
 starts in the cycle after a rollover uses the new epoch and versions, and
 one that starts in the rollover cycle uses the old ones.
+
+A write to ``EPOCH_PRESCALE``, ``EPOCH_LENGTH`` or ``RATE_WINDOW`` in cycle
+W restarts that timer: the old setting runs through cycle W + 1, and the
+first new period begins in cycle W + 2. For example, with
+``EPOCH_PRESCALE`` at 0, writing L to ``EPOCH_LENGTH`` in cycle W makes
+cycle W + L + 1 a rollover cycle.
 
 The rate meters use the active thresholds. A SYN counted in the last cycle
 of a window belongs to that window.
@@ -1355,8 +1370,8 @@ Where requests meet
        previous command was taken.
    * - Flow-key commit and commands
      - The flush it places runs after the commands accepted before the
-       commit's write response and before any accepted later. It has no
-       completion.
+       cycle in which the commit's write response is first asserted, and
+       before any accepted in that cycle or later. It has no completion.
    * - Flow-key commit and packets
      - Each frame's digest uses the key current when its header record
        enters the flow hasher. The key changes between two frames.
