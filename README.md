@@ -254,7 +254,7 @@ same edge. The testbench now drops it one edge later.
 | `filter_insert_meets_chain_small`, `filter_insert_meets_chain_mid` | An insert that finds both buckets full while a chain runs goes to the stash without waiting, except when the chain keeps a word of the insert's pair between steps or lookups hold the banks, and then it waits for the chain, which these tests catch. A change that let such an insert read the chain's word and go to the stash passed them, but its induction proof failed and `top_measure_fill_fp` then saw one false negative (an ACK missed although a live flow shared its pair and fingerprint), so it was taken out. `top_measure_command_wait` and `filter_insert_wait_*` check every command's wait against the specification's bound. |
 | Maintenance held by lookups | A relocation move or a command waits while lookups hold its bank. The specification bounds the wait by the longest run N of consecutive frame starts on MAC RX (a move takes at most 6 + 2N cycles). The block accepts a one-beat frame in every cycle for as long as the MAC sends them, which is above line rate, and during such a run two flows that read a common bank hold off maintenance on it until the run ends. The command rate of the requirements rests on the average command time, not on the completion bound of 364 cycles at N = 1. |
 | Gate-level flops from Liberty | `make gl-top` simulates flops from the platform's Liberty functions, because Verilator misorders the platform's UDP flop models, and its clock-gate cell from the latch model in `dv/gl/asap7_icg.v`, because Yosys does not read the cell's state table. Only `make gl` (one frame, Icarus) runs the platform's own models of both. |
-| Soak and the host FIFO's admission cycle | The specification does not fix the cycle of admission or of a slot's release inside the host unit's four cycles. The reference model keeps every pair of offsets (writes 0 to 3 cycles early, takes 3 early to 4 late) that no admitted or surely host-dropped frame has ruled out, and decides every other frame with the pairs left. In the four heavy-backpressure soaks the pairs narrow to one (beats written and taken before cycle 60 of the frame count) in the first segment whose backpressure fills the FIFO, and no frame is left open by its admission. A soak fails if one is. The residual weakness is in the frames checked before the pairs narrow: one that can only have been forwarded and is missing is taken as a host drop and rules out the pairs that gave it room, so a wrong verdict drop of it is caught only when a later admission contradicts the pairs it left. Frames without room whose verdict the specification leaves open (a lookup racing an insert of its flow) are still settled by the counters at each quiet point, each to one of its own legal outcomes. |
+| Soak and the host FIFO's admission cycle | The reference model does not apply the specification's admission rule (cycle 60 of the frame, counting the beats written and taken before it) directly. It keeps every pair of offsets (writes 0 to 3 cycles early, takes 3 early to 4 late) that no admitted or surely host-dropped frame has ruled out, and decides every other frame with the pairs left. In the four heavy-backpressure soaks the pairs narrow to the specification's one in the first segment whose backpressure fills the FIFO, and no frame is left open by its admission. A soak fails if one is. The residual weakness is in the frames checked before the pairs narrow: one that can only have been forwarded and is missing is taken as a host drop and rules out the pairs that gave it room, so a wrong verdict drop of it is caught only when a later admission contradicts the pairs it left. Frames without room whose verdict the specification leaves open (a lookup racing an insert of its flow) are still settled by the counters at each quiet point, each to one of its own legal outcomes. |
 | `top_key_write_while_armed` | The test writes two cookie key words while an earlier key is armed and expects the rollover to load the armed key whole. The specification has software wait for the armed bit in `STATUS` to clear and says that the rollover loads the shadow as it stands, which the block does. The test is to be brought in line with the specification. |
 | SYN-ACK TCP checksum | The requirements ask for checksums updated incrementally. The IPv4 header checksum is, but the TCP checksum is formed from the parser's sum of the words the SYN-ACK keeps and the sum of the words the builder writes, not updated from the SYN's own checksum. An update from the SYN's checksum needs the sum of the SYN's payload, known only at TLAST, carried to the builder through the 53-stage status line (about 850 more flops), and a masked payload sum beside the segment sum, so it would cost more cells than the kept-word sum. The design notes give the reasoning. The field equals a full recomputation. |
 | Clock gates open in reset | The scan-enable pin of every clock gate is tied to the inverted reset, so gated clocks run while `rst_n` is low. Without it a two-state simulation that starts in reset never clocks the gated flops. It costs the reset net about 105 more gate pins. |
