@@ -1,6 +1,9 @@
 # make pnr: stock OpenROAD flow through routing, one unit at a time
 
-PNR_UNITS ?= wt_tx_arbiter
+# A release lays out all nine units. PNR_UNITS=<module> runs fewer, and the
+# report then judges only those.
+PNR_UNITS ?= wt_flow_hash wt_cookie wt_rx_parser wt_verdict wt_host_if \
+  wt_tx_arbiter wt_ctrl wt_synack wt_cuckoo_filter
 PNR_WORK ?= $(SYN_REPO_DIR)/build/pnr
 # Die edge per port bit, in micrometres. At 0.3 the flops behind the ports of
 # the TX arbiter spread over 95 um and hold repair ran out of buffers, when the

@@ -58,7 +58,11 @@ def main():
     print(f"{'unit':<20} {'nets':>8} {'routed':>8} {'DRC':>6} "
           f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8}  result")
     for unit in args.units:
-        result, error = unit_result(args.work, unit)
+        # A unit whose reports are missing or unreadable fails.
+        try:
+            result, error = unit_result(args.work, unit)
+        except (OSError, ValueError) as problem:
+            result, error = None, f"unreadable report: {problem}"
         if error:
             print(f"{unit:<20} FAIL: {error}")
             failed += 1
