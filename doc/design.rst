@@ -265,10 +265,10 @@ off each other's words. Both engines hold the two words they read and
 decode them through one module, ``wt_cuckoo_bucket``, which gives the slots,
 the free slots, the bucket with more room and the word to write back with
 one slot replaced. At most one engine writes in a cycle. The command engine gives way to
-the chain's requests rather than to its grants, which leave out the lookups
-and the scoreboard, so the two engines' grant logic works side by side
-instead of one after the other, and the chain probes the scoreboard for its
-next read in the cycle it chooses the victim.
+the chain's requests in the groups it reads rather than to its grants. The
+requests leave out the scoreboard, so the two engines' grant logic works
+side by side instead of one after the other, and the chain probes the
+scoreboard for its next read in the cycle it chooses the victim.
 
 The 48 tiles spread the filter over a die about 650 um wide, so every bank
 has its own input registers (enable, write enable, address and write data)
@@ -355,12 +355,37 @@ stash is at its drain level, it holds ``cmd_ready`` low and asks the chain
 engine for a drain, which starts as soon as the running chain ends. The
 flag clears when that drain starts, and ``cmd_ready`` stays low until it
 ends. Once a command waits behind it, the drain parks after a quarter of
-its moves. An insert that finds both buckets full while a chain runs does
-not wait for it. It takes a free stash entry and completes, and a drain
-places it later, so commands never wait for chains except through the
-drain turn. With these rules a back-to-back fill to 95% keeps the stash at
+its moves. With this turn a back-to-back fill to 95% keeps the stash at
 10 entries or fewer and fails no insert (``filter_full_burst``, and
 ``top_measure_fill_fp`` at the top level).
+
+An insert never waits for a chain. The chain keeps the word it wrote for a
+possible turn back, and holds the word it reads next, so inside the few
+buckets a chain works in, a word of an insert's pair can stay held from one
+step to the next until the chain ends. In the cycle its reads are granted,
+the insert therefore leaves out every word of its pair that the scoreboard
+shows held by the chain and counts that bucket as full. With one word left
+out it reads the other and writes there if it has room. Otherwise, and at
+once when both words are held, it takes a free stash entry and completes,
+or fails full when none is free, and a drain places the fingerprint later.
+It never reads a held word, so it holds no copy that the chain's next write
+could make stale, and it takes no scoreboard entry the chain would have to
+wait for. It never starts a chain after leaving a word out, even when the
+chain has ended by its decision, because it has no copy of the word it
+would displace from. The path without reads decides under the same lock as
+the others, so its stash put never meets a chain's park or drain on one
+edge. Deletes still read both words and wait for a held one, apart from the
+path below.
+
+The chain drops its read request in every cycle in which a lookup holds the
+bank of its read, or of the swap write that its next read goes with.
+Lookups can hold a bank for a long run, and a standing request would keep
+the command engine off the whole group for all of it. The command engine
+may take the word the chain probed for its next read during such a cycle.
+When it reads in that group while a swap write waits, the swap issues its
+next read a cycle after the write, from the issue state, which checks the
+scoreboard again, and sends no peeks. With these rules, commands never
+wait for chains except through the drain turn.
 
 A delete normally reads both words of its bucket pair before it decides.
 The chain, however, holds the word of its victim's next bucket from the

@@ -867,11 +867,23 @@ old fingerprint (the victim) out to make room, completes, and the move
 continues in the background as a relocation chain of at most 32 moves. The
 chain reserves an entry of the 16-entry stash when it starts and parks its
 last victim there if it finds no free slot. One chain runs at a time. An
-insert that finds both buckets full while a chain runs does not wait for it.
-It puts its fingerprint into a free stash entry and completes done, and a
-later drain moves it into the buckets. An insert that finds both buckets
-full and no free stash entry (every entry used or reserved) fails with
-status full and changes nothing.
+insert that finds both buckets full and no free stash entry (every entry
+used or reserved) fails with status full and changes nothing.
+
+An insert never waits for a running chain, drains included. The chain holds
+the bank word of the bucket its victim moves into, from its read until its
+move, and keeps the word it wrote last until its next move. A drain holds
+both words of its entry's pair until its first move. A bank word holds two
+buckets (indexes that differ only in bit 3). An insert counts a bucket whose
+word the chain holds as full and does not read it. It writes into a bucket
+it counts free if one has room. Otherwise, when a chain runs or it counted a
+held bucket as full, it puts its fingerprint into a free stash entry and
+completes done, and a later drain moves it into the buckets. It moves no
+victim after counting a held bucket as full. Seen from the ports, an insert
+made while a chain runs may therefore take the stash, or fail with status
+full when no stash entry is free, although one of its buckets has room,
+when that bucket shares a word with a bucket of the chain's current or
+previous move or of a drained entry's pair.
 
 A drain is a chain that starts from a stash entry and moves it back into
 the buckets. It takes the entry out of the stash with its first move and,
@@ -1345,9 +1357,12 @@ Where requests meet
        chain, waits for the steps in flight, clears everything, completes,
        and only then lets the next command start.
    * - Insert and a running chain
-     - The insert never waits for the chain. With both buckets full it
-       stores its fingerprint in a free stash entry and completes done, or
-       completes full when no entry is free.
+     - The insert never waits for the chain. A bucket in a bank word the
+       chain holds counts as full and is not read. With both buckets full
+       it stores its fingerprint in a free stash entry and completes done,
+       or completes full when no entry is free. Its own reads wait only for
+       lookups and for the chain's bank accesses of the same cycles, within
+       the 6N + 30 cycles given above.
    * - Commands and stash drains
      - A drain never starts while a command is in progress. With 8 or more
        entries in the stash when the filter is ready for its next command,

@@ -41,6 +41,7 @@ module wt_cuckoo_chain #(
     input  logic [   ENTRIES-1:0][      FP_W-1:0]              stash_fp,
     input  logic [      FP_W-1:0]                              victim_fp,
     input  logic [    GROUPS-1:0][     BANKS-1:0]              lookup_busy,
+    input  logic [    GROUPS-1:0]                              cmd_read,
     output logic [    GROUPS-1:0][     BANKS-1:0]              peek_valid,
     output logic [    GROUPS-1:0][     BANKS-1:0][WORD_AW-1:0] peek_addr,
     input  logic [    GROUPS-1:0][     BANKS-1:0][ WORD_W-1:0] bank_data,
@@ -139,6 +140,9 @@ module wt_cuckoo_chain #(
   logic [GROUPS-1:0][INDEX_W-1:0] read_index;
   logic [GROUPS-1:0] want_read;
   logic issue_go;
+  logic read_stalled;
+  logic write_stalled;
+  logic yielded;
   logic next_go;
   logic abort;
 
@@ -232,10 +236,13 @@ module wt_cuckoo_chain #(
   end
 
   always_comb begin
+    read_stalled = 1'b0;
     issue_go = !kill;
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      if (want_read[g] && (lookup_busy[g][rd_bank[g]] || blocked[g])) issue_go = 1'b0;
+      if (want_read[g] && lookup_busy[g][rd_bank[g]]) read_stalled = 1'b1;
+      if (want_read[g] && blocked[g]) issue_go = 1'b0;
     end
+    if (read_stalled) issue_go = 1'b0;
   end
 
   // the swap write and the next read always sit in different groups
@@ -244,10 +251,10 @@ module wt_cuckoo_chain #(
   assign wr_bank = pair[action_group][BANK_SEL_W-1:0];
   assign wr_addr = WORD_AW'(pair[action_group] >> 4);
   // removals by the command engine only happen under lock, so only kill can cut a commit
-  assign commit = (state == CH_WRITE) && !kill && !lock
-      && (!writes_bank || !lookup_busy[wr_group][wr_bank]);
+  assign write_stalled = writes_bank && lookup_busy[wr_group][wr_bank];
+  assign commit = (state == CH_WRITE) && !kill && !lock && !write_stalled;
   assign wr_valid = commit && writes_bank;
-  assign next_go = commit && (action == DO_SWAP)
+  assign next_go = commit && (action == DO_SWAP) && !yielded
       && !lookup_busy[next_group_sel][rd_bank[next_group_sel]] && !next_blocked;
 
   always_comb begin
@@ -257,14 +264,23 @@ module wt_cuckoo_chain #(
   end
 
   // The command engine gives way to these requests, which cover every grant but leave out the
-  // lookups and the scoreboard, so that its own grant does not wait for ours. They include the
-  // decide cycle, in which the scoreboard is probed for the next read, so the command engine
-  // cannot take that word before the read is granted.
+  // scoreboard, so that its own grant does not wait for ours. They include the decide cycle, in
+  // which the scoreboard is probed for the next read, so the command engine cannot take that word
+  // before the read is granted. A read or write that a lookup holds off drops its request, because
+  // lookups can hold a bank for a long run and the command engine would wait for all of it. When
+  // the command engine reads in the group of our next read meanwhile, it may have taken the word
+  // we probed, so the commit leaves that read to CH_ISSUE, which checks the scoreboard again.
   always_comb begin
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      rd_request[g] = ((state == CH_ISSUE) && want_read[g]) || (state == CH_DECIDE)
-          || ((state == CH_WRITE) && (action == DO_SWAP) && !lock && (next_group_sel == 1'(g)));
+      rd_request[g] = ((state == CH_ISSUE) && want_read[g] && !read_stalled)
+          || (state == CH_DECIDE) || ((state == CH_WRITE) && (action == DO_SWAP) && !lock
+          && !write_stalled && (next_group_sel == 1'(g)));
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) yielded <= 1'b0;
+    else yielded <= (state == CH_WRITE) && !commit && (yielded || cmd_read[next_group_sel]);
   end
 
   // A read held off by the scoreboard waits for the command engine's commit, so that commit must
@@ -636,6 +652,12 @@ module wt_cuckoo_chain #(
       ((rd_valid & ~rd_request) == '0) && (!wr_valid || wr_request));
   a_peek_with_read :
   assert property (@(posedge clk) disable iff (!rst_n) (peek_valid != '0) |-> next_go);
+  a_stalled_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((state == CH_ISSUE) && read_stalled) || ((state == CH_WRITE) && write_stalled)
+      |-> (rd_request == '0) && (rd_valid == '0) && !wr_valid);
+  a_yield_reprobes :
+  assert property (@(posedge clk) disable iff (!rst_n) yielded |-> !next_go);
   a_write_other_group :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid != '0 && wr_valid && !draining |-> !rd_valid[wr_group]);

@@ -1,7 +1,8 @@
 // Command engine of the cuckoo filter.
 // We run one command at a time: an insert or delete reads both buckets, searches the stash as the
-// words arrive, decides while chain updates are held off, and writes one word back. An insert that
-// finds both buckets full while a chain runs puts its fingerprint into a free stash entry instead.
+// words arrive, decides while chain updates are held off, and writes one word back. An insert
+// leaves out the word of a bucket the chain holds and counts that bucket as full, so it never
+// waits for the chain, and with no room it puts its fingerprint into a free stash entry.
 // A delete whose reads are held off while its flow sits in the victim register or the stash removes
 // it there without reading. A flush stops the chain, sweeps the banks and clears the stash, and
 // reset starts with one.
@@ -173,6 +174,9 @@ module wt_cuckoo_command #(
   logic [SEL_W-1:0] action_entry;
   logic [FP_W-1:0] action_victim_fp;
 
+  logic [GROUPS-1:0] skip_now;
+  logic [GROUPS-1:0] skip;
+  logic [GROUPS-1:0] open;
   logic issue_go;
   logic commit_go;
   logic commit;
@@ -197,18 +201,31 @@ module wt_cuckoo_command #(
     assign rd_bank[g] = pair[g][BANK_SEL_W-1:0];
     assign rd_addr[g] = WORD_AW'(pair[g] >> 4);
     assign request_word[g] = {rd_bank[g], rd_addr[g]};
-    assign rd_valid[g] = (state == CMD_ISSUE) && issue_go && !side_ready;
+    assign rd_valid[g] = (state == CMD_ISSUE) && issue_go && !side_ready && !skip_now[g];
     assign acquire[g] = rd_valid[g];
   end
+
+  // The chain keeps a word from one step to the next, so an insert that waited for it would wait
+  // for the whole chain. An insert reads only the words the chain does not hold in its issue
+  // cycle and takes a held bucket as full. It never sees the held word, so nothing it decides
+  // goes stale when the chain writes that word.
+  assign skip_now = is_insert ? blocked : '0;
 
   always_comb begin
     issue_go = 1'b1;
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      if (lookup_busy[g][rd_bank[g]] || chain_rd_request[g] || blocked[g]) issue_go = 1'b0;
-      if (chain_wr_request && (chain_wr_group == 1'(g)) && (chain_wr_bank == rd_bank[g])) begin
-        issue_go = 1'b0;
+      if (!skip_now[g]) begin
+        if (lookup_busy[g][rd_bank[g]] || chain_rd_request[g] || blocked[g]) issue_go = 1'b0;
+        if (chain_wr_request && (chain_wr_group == 1'(g)) && (chain_wr_bank == rd_bank[g])) begin
+          issue_go = 1'b0;
+        end
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) skip <= '0;
+    else if (state == CMD_ISSUE) skip <= skip_now;
   end
 
   assign writes_bank = (action == DO_WRITE) || (action == DO_DISPLACE);
@@ -350,6 +367,9 @@ module wt_cuckoo_command #(
     end
   end
 
+  // buckets with room among those read
+  assign open = room & ~skip;
+
   assign displace_group = lfsr[2];
   assign displace_slot  = lfsr[SLOT_SEL_W-1:0];
   assign displaced_fp   = slot[displace_group][displace_slot];
@@ -362,13 +382,13 @@ module wt_cuckoo_command #(
     if (side_path) begin
       next_action = side_victim ? DO_VICTIM : DO_STASH;
     end else if (is_insert) begin
-      if (room != '0) begin
+      if (open != '0) begin
         next_action = DO_WRITE;
-        next_group  = roomier_group;
+        next_group  = (skip != '0) ? open[1] : roomier_group;
         next_slot   = empty_slot[next_group];
       end else if (stash_full) begin
         next_action = DO_FULL;
-      end else if (chain_busy) begin
+      end else if (chain_busy || (skip != '0)) begin
         next_action = DO_PUT;
       end else begin
         next_action = DO_DISPLACE;
@@ -409,7 +429,11 @@ module wt_cuckoo_command #(
       pair[0] <= current_index[IW-1] ? share_alt : current_index;
       pair[1] <= current_index[IW-1] ? current_index : share_alt;
     end
-    if (state == CMD_DATA) word <= rd_word;
+    if (state == CMD_DATA) begin
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        if (!skip[g]) word[g] <= rd_word[g];
+      end
+    end
   end
 
   // sequence
@@ -434,7 +458,7 @@ module wt_cuckoo_command #(
           else state <= CMD_ISSUE;
         end
         CMD_ISSUE: begin
-          if (side_ready) state <= CMD_DECIDE;
+          if (side_ready || (issue_go && (skip_now == '1))) state <= CMD_DECIDE;
           else if (issue_go) state <= CMD_SENT;
         end
         CMD_SENT: state <= CMD_RAM;
@@ -512,10 +536,10 @@ module wt_cuckoo_command #(
       stash_chain_start |-> !chain_busy && !victim_valid);
   a_put_is_insert :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stash_put |-> is_insert && chain_busy && !stash_full && (room == '0));
+      stash_put |-> is_insert && (chain_busy || (skip != '0)) && !stash_full && (open == '0));
   a_stash_search_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state == CMD_DECIDE) && !side_path |-> (found_victim == victim_match)
+      (state == CMD_DECIDE) && !side_path && (skip != '1) |-> (found_victim == victim_match)
       && (found_stash == (stash_match != '0)) && (!found_stash || (found_entry == stash_sel)));
   a_drain_while_idle :
   assert property (@(posedge clk) disable iff (!rst_n) drain_begin |-> (state == CMD_IDLE));
@@ -533,5 +557,18 @@ module wt_cuckoo_command #(
   a_flush_no_words :
   assert property (@(posedge clk) disable iff (!rst_n)
       flush_busy |-> !rd_valid[0] && !rd_valid[1] && !wr_valid);
+
+  // An insert waits for the chain only while a chain access takes its group or bank in that
+  // cycle, which lasts at most two cycles without lookups, and never writes a skipped word.
+  a_insert_no_chain_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((state == CMD_ISSUE) && is_insert && (lookup_busy == '0) && !issue_go) [* 2]
+      |=> !((state == CMD_ISSUE) && (lookup_busy == '0) && !issue_go));
+  a_insert_without_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == CMD_ISSUE) && is_insert && (skip_now == '1) |=> (state == CMD_DECIDE));
+  a_skip_counts_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && (skip != '0) |-> (action != DO_DISPLACE) && !(wr_valid && skip[wr_group]));
 
 endmodule

@@ -363,6 +363,7 @@ module wt_cuckoo_filter #(
       .stash_fp          (stash_fp),
       .victim_fp         (victim_fp),
       .lookup_busy       (lookup_busy),
+      .cmd_read          (cmd_rd_valid),
       .peek_valid        (peek_rd_valid),
       .peek_addr         (peek_rd_addr),
       .bank_data         (bank_rd_data),
