@@ -384,8 +384,8 @@ the command engine off the whole group for all of it. The command engine
 may take the word the chain probed for its next read during such a cycle.
 When it reads in that group while a swap write waits, the swap issues its
 next read a cycle after the write, from the issue state, which checks the
-scoreboard again, and sends no peeks. With these rules, commands never
-wait for chains except through the drain turn.
+scoreboard again, and sends no peeks. With these rules, an insert never
+waits for a chain except through the drain turn.
 
 A delete normally reads both words of its bucket pair before it decides.
 The chain, however, holds the word of its victim's next bucket from the
