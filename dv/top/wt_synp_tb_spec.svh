@@ -3133,6 +3133,275 @@ task automatic test_spec_cut_status_beats();
   reg_write("MAX_FRAME_LEN", 0, 32'(wt_dpi_const("MAX_FRAME_LEN_RESET")));
 endtask
 
+// ------------------------------------------------------------------ insert into a chain's own group
+
+// Four flows whose bucket pairs close a group of four buckets. Keys 0 and 1 carry
+// fingerprint f1 on the pairs {b0, b1} and {b2, b3}, keys 2 and 3 carry f2 on {b0, b2} and
+// {b1, b3}, where b1 = b0 ^ {1, H(f1)}, b2 = b0 ^ {1, H(f2)} and b3 = b1 ^ {1, H(f2)}. A chain
+// started in the group never leaves it.
+int group_flow[4];
+bit [15:0] group_index[4];
+bit [11:0] group_fp[4];
+bit [15:0] group_step[4096];
+bit [11:0] group_fp_of_step[32768];
+int group_by_fp[4096][$];
+int group_at_word[bit [27:0]];
+bit [27:0] group_words[$];
+
+// Each new flow is paired with the earlier flows of its fingerprint. The index difference
+// of such a pair names the other fingerprint of a group, whose two flows are then looked
+// up by bucket. Four flows on such a group are rare (about M^4 / 2^70 among M flows), so
+// a few hundred thousand flows are hashed.
+function automatic bit group_find(int most);
+  for (int f = 1; f < 4096; f++) begin
+    group_step[f] = wt_model::alt_index(16'h0, 12'(f));
+    group_fp_of_step[group_step[f][14:0]] = 12'(f);
+  end
+  for (int n = 0; n < most; n++) begin
+    bit [27:0] word = measure_flow_word(n);
+    bit [11:0] fp = word[27:16];
+    for (int k = 0; k < group_by_fp[fp].size(); k++) begin
+      int m = group_by_fp[fp][k];
+      bit [15:0] b0 = group_words[m][15:0];
+      bit [15:0] difference = word[15:0] ^ b0;
+      bit [15:0] step = difference[15] ? difference : difference ^ group_step[fp];
+      bit [11:0] other = group_fp_of_step[step[14:0]];
+      bit [15:0] b1;
+      bit [15:0] b2;
+      bit [15:0] b3;
+      int across[2];
+      if (other == 0 || group_step[other] != step || group_step[other] == group_step[fp]) continue;
+      b1 = b0 ^ group_step[fp];
+      b2 = b0 ^ step;
+      b3 = b1 ^ step;
+      across = '{-1, -1};
+      if (group_at_word.exists({other, b0})) across[0] = group_at_word[{other, b0}];
+      else if (group_at_word.exists({other, b2})) across[0] = group_at_word[{other, b2}];
+      if (group_at_word.exists({other, b1})) across[1] = group_at_word[{other, b1}];
+      else if (group_at_word.exists({other, b3})) across[1] = group_at_word[{other, b3}];
+      if (across[0] < 0 || across[1] < 0) continue;
+      group_flow = '{m, n, across[0], across[1]};
+      group_index = '{b0, b2, b0, b1};
+      group_fp = '{fp, fp, other, other};
+      $display("chain group: flows %0d %0d %0d %0d of %0d hashed, buckets %04x %04x %04x %04x, f1 %03x, f2 %03x",
+               m, n, across[0], across[1], n + 1, b0, b1, b2, b3, fp, other);
+      return 1;
+    end
+    group_words.push_back(word);
+    group_by_fp[fp].push_back(n);
+    group_at_word[word] = n;
+  end
+  return 0;
+endfunction
+
+// The stash never holds more than two fingerprints and one reservation here, so no insert
+// may complete full. The model allows full whenever eight live fingerprints touch the pair,
+// so its records are made exact while the test runs.
+int group_exact_from = -1;
+
+always @(negedge clk) begin
+  if (group_exact_from >= 0) begin
+    for (int i = group_exact_from; i < model.commands.size(); i++) model.commands[i].allow_full = 0;
+    group_exact_from = model.commands.size();
+  end
+end
+
+function automatic void group_command(int opcode, int which);
+  spec_raw_command(spec_command_word(opcode, spec_next_tag(), group_fp[which], group_index[which]));
+endfunction
+
+task automatic group_wait_completions(int count, string what, output bit done);
+  longint start = cycle;
+  while (spec_cpl_cycle.size() < count && cycle - start < 20_000) @(posedge clk);
+  done = spec_cpl_cycle.size() >= count;
+  if (!done) tb_error($sformatf("%s: no completion for 20,000 cycles", what));
+endtask
+
+task automatic group_flush();
+  spec_raw_command(spec_command_word(OP_FLUSH, spec_next_tag(), 12'h0, 16'h0));
+  wait_idle(50);
+endtask
+
+// Two fingerprints more than the sixteen slots, one of them in the victim register while
+// a drain runs
+task automatic group_expect_overflow(string what);
+  bit [31:0] stash;
+  spec_expect_register("FILTER_COUNT", 0, 32'd18, what);
+  reg_read("STASH_COUNT", 0, stash);
+  if (stash != 1 && stash != 2) tb_error($sformatf("%s: STASH_COUNT %0d, expected 1 or 2", what, stash));
+endtask
+
+// one ACK of each key's flow, which must hit
+task automatic group_hits(string what);
+  wt_frame_rec acks[4];
+  foreach (acks[k]) acks[k] = send(measure_ack(group_flow[k]), 2);
+  wait_idle();
+  foreach (acks[k]) spec_expect_host(acks[k], CLASS_HIT, 0, $sformatf("%s, ACK of key %0d", what, k));
+endtask
+
+// every copy deleted, then one delete more of each key, which finds nothing
+task automatic group_empty(int copies[4], string what);
+  foreach (copies[k]) for (int n = 0; n <= copies[k]; n++) group_command(OP_DELETE, k);
+  wait_idle();
+  spec_expect_register("FILTER_COUNT", 0, 32'd0, what);
+  spec_expect_register("STASH_COUNT", 0, 32'd0, what);
+endtask
+
+// Each completion of a round against its bound, counted from the previous completion or
+// from the command's acceptance, whichever is later. MAC RX is idle (N = 0), and the stash
+// stays below the drain level, so no drain is owed and an insert never waits for a chain.
+// An insert then has only its own reads, decision and write, 6N + 30 cycles. Deletes have
+// the whole bound.
+function automatic void group_check_round(int first_cmd, int first_cpl, string what);
+  longint previous = -1;
+  int count = spec_cmd_cycle.size() - first_cmd;
+  if (spec_cpl_cycle.size() - first_cpl != count) begin
+    tb_error($sformatf(
+             "%s: %0d completions for %0d commands", what, spec_cpl_cycle.size() - first_cpl, count
+             ));
+    if (spec_cpl_cycle.size() - first_cpl < count) count = spec_cpl_cycle.size() - first_cpl;
+  end
+  for (int k = 0; k < count; k++) begin
+    bit [63:0] word = spec_cmd_word[first_cmd+k];
+    bit [63:0] completion = spec_cpl_word[first_cpl+k];
+    longint accepted = spec_cmd_cycle[first_cmd+k];
+    longint completed = spec_cpl_cycle[first_cpl+k];
+    longint from = (previous > accepted) ? previous : accepted;
+    longint bound = (word[63:60] == OP_INSERT) ? 6 * 0 + 30 : spec_holdoff_bound(0, 0);
+    if (completion[47:32] != word[47:32])
+      tb_error($sformatf("%s: completion %016x for command %016x", what, completion, word));
+    if (word[63:60] == OP_INSERT && completion[59:56] != STATUS_DONE)
+      tb_error($sformatf("%s: insert %016x completed with status %0d", what, word, completion[59:56]));
+    if (completed - from > bound) begin
+      tb_error($sformatf(
+               "%s: command %016x accepted at %0d completed at %0d, %0d cycles after %0d, bound %0d",
+               what,
+               word,
+               accepted,
+               completed,
+               completed - from,
+               from,
+               bound
+               ));
+    end
+    previous = completed;
+  end
+endfunction
+
+// Keys 0 and 1 fill the group with eight copies each. A copy of key 2 finds both buckets
+// full with no chain running, so it completes and starts a chain of 32 moves that parks
+// in the stash. Key 3 is accepted offset cycles after that completion, while the chain
+// runs, and must go to a free stash entry and complete done.
+task automatic group_round(int offset);
+  int copies[4] = '{8, 8, 1, 1};
+  string what = $sformatf("chain group, second insert %0d cycles behind", offset);
+  int first_cmd;
+  int first_cpl;
+  longint started;
+  longint accepted;
+  longint completed;
+  bit done;
+  group_flush();
+  first_cmd = spec_cmd_cycle.size();
+  first_cpl = spec_cpl_cycle.size();
+  for (int n = 0; n < 8; n++) group_command(OP_INSERT, 0);
+  for (int n = 0; n < 8; n++) group_command(OP_INSERT, 1);
+  wait_idle(50);
+  spec_expect_register("FILTER_COUNT", 0, 32'd16, {what, ", group filled"});
+  spec_expect_register("STASH_COUNT", 0, 32'd0, {what, ", group filled"});
+
+  group_command(OP_INSERT, 2);
+  group_wait_completions(first_cpl + 17, what, done);
+  if (!done) return;
+  started = spec_cpl_cycle[first_cpl+16];
+  cmd_hold_until = started + offset;
+  group_command(OP_INSERT, 3);
+  group_wait_completions(first_cpl + 18, what, done);
+  if (!done) return;
+  group_expect_overflow({what, ", both inserts done"});
+  accepted  = spec_cmd_cycle[first_cmd+17];
+  completed = spec_cpl_cycle[first_cpl+17];
+  $display("%s: first insert completed at %0d, second accepted %0d later, completed %0d after its acceptance with status %0d",
+           what, started, accepted - started, completed - accepted, spec_cpl_word[first_cpl+17][59:56]);
+  if (accepted != started + offset)
+    tb_error($sformatf("%s: second insert accepted %0d cycles behind", what, accepted - started));
+
+  wait_idle();
+  group_expect_overflow({what, ", quiet"});
+  group_hits(what);
+  group_empty(copies, what);
+  group_check_round(first_cmd, first_cpl, what);
+endtask
+
+// All four keys fill the group with four copies each, and two inserts follow back to back.
+// The first finds both buckets full and starts a chain, the second meets it.
+task automatic group_round_full(int first, int second);
+  int copies[4] = '{4, 4, 4, 4};
+  int order[4] = '{0, 2, 1, 3};
+  string what = $sformatf("chain group filled by all keys, inserts of keys %0d and %0d", first, second);
+  int first_cmd;
+  int first_cpl;
+  longint from;
+  bit [31:0] stash;
+  bit done;
+  group_flush();
+  first_cmd = spec_cmd_cycle.size();
+  first_cpl = spec_cpl_cycle.size();
+  foreach (order[i]) for (int n = 0; n < 4; n++) group_command(OP_INSERT, order[i]);
+  wait_idle(50);
+  spec_expect_register("FILTER_COUNT", 0, 32'd16, {what, ", group filled"});
+
+  // the case needs every fingerprint in the buckets, which drains reach once they find the free slots
+  reg_read("STASH_COUNT", 0, stash);
+  for (int tries = 0; tries < 20 && stash != 0; tries++) begin
+    wait_cycles(500);
+    reg_read("STASH_COUNT", 0, stash);
+  end
+  if (stash != 0) begin
+    tb_error($sformatf("%s: STASH_COUNT %0d after the fill, so the buckets are not full", what, stash));
+    return;
+  end
+
+  group_command(OP_INSERT, first);
+  group_command(OP_INSERT, second);
+  copies[first]++;
+  copies[second]++;
+  group_wait_completions(first_cpl + 18, what, done);
+  if (!done) return;
+  group_expect_overflow({what, ", both inserts done"});
+  from = spec_cpl_cycle[first_cpl+16];
+  if (spec_cmd_cycle[first_cmd+17] > from) from = spec_cmd_cycle[first_cmd+17];
+  $display("%s: second insert accepted %0d cycles after the first, completed %0d cycles after the first's completion (%0d after the later of that and its acceptance) with status %0d",
+           what, spec_cmd_cycle[first_cmd+17] - spec_cmd_cycle[first_cmd+16],
+           spec_cpl_cycle[first_cpl+17] - spec_cpl_cycle[first_cpl+16],
+           spec_cpl_cycle[first_cpl+17] - from, spec_cpl_word[first_cpl+17][59:56]);
+
+  wait_idle();
+  group_expect_overflow({what, ", quiet"});
+  group_hits(what);
+  group_empty(copies, what);
+  group_check_round(first_cmd, first_cpl, what);
+endtask
+
+// An insert that finds both buckets full while a chain runs in the same four buckets stores
+// its fingerprint in a free stash entry and completes done within its own 6N + 30 cycles.
+task automatic test_insert_chain_group();
+  setup();
+  agent_enabled = 0;
+  if (!group_find(1 << 20)) begin
+    tb_error("chain group: no four flows close a group among 1,048,576");
+    return;
+  end
+  group_exact_from = model.commands.size();
+  for (int offset = 19; offset <= 28; offset++) group_round(offset);
+  for (int first = 0; first < 4; first++) begin
+    for (int second = 0; second < 4; second++) group_round_full(first, second);
+  end
+  group_exact_from = -1;
+  agent_enabled = 1;
+  model.finish(cycle);
+endtask
+
 // ------------------------------------------------------------------ monitor fields outside monitor mode
 
 bit spec_checks_on = 0;
@@ -3202,6 +3471,7 @@ task automatic run_spec_test(string name, output bit known);
     "spec_synack_credit": test_spec_synack_credit();
     "spec_synack_credit_start": test_spec_synack_credit_start();
     "spec_cut_status_beats": test_spec_cut_status_beats();
+    "insert_chain_group": test_insert_chain_group();
     default: known = 0;
   endcase
 endtask
