@@ -3183,8 +3183,9 @@ function automatic bit group_find(int most);
       group_flow = '{m, n, across[0], across[1]};
       group_index = '{b0, b2, b0, b1};
       group_fp = '{fp, fp, other, other};
-      $display("chain group: flows %0d %0d %0d %0d of %0d hashed, buckets %04x %04x %04x %04x, f1 %03x, f2 %03x",
-               m, n, across[0], across[1], n + 1, b0, b1, b2, b3, fp, other);
+      $display(
+          "chain group: flows %0d %0d %0d %0d of %0d hashed, buckets %04x %04x %04x %04x, f1 %03x, f2 %03x",
+          m, n, across[0], across[1], n + 1, b0, b1, b2, b3, fp, other);
       return 1;
     end
     group_words.push_back(word);
@@ -3228,7 +3229,8 @@ task automatic group_expect_overflow(string what);
   bit [31:0] stash;
   spec_expect_register("FILTER_COUNT", 0, 32'd18, what);
   reg_read("STASH_COUNT", 0, stash);
-  if (stash != 1 && stash != 2) tb_error($sformatf("%s: STASH_COUNT %0d, expected 1 or 2", what, stash));
+  if (stash != 1 && stash != 2)
+    tb_error($sformatf("%s: STASH_COUNT %0d, expected 1 or 2", what, stash));
 endtask
 
 // one ACK of each key's flow, which must hit
@@ -3236,7 +3238,8 @@ task automatic group_hits(string what);
   wt_frame_rec acks[4];
   foreach (acks[k]) acks[k] = send(measure_ack(group_flow[k]), 2);
   wait_idle();
-  foreach (acks[k]) spec_expect_host(acks[k], CLASS_HIT, 0, $sformatf("%s, ACK of key %0d", what, k));
+  foreach (acks[k])
+    spec_expect_host(acks[k], CLASS_HIT, 0, $sformatf("%s, ACK of key %0d", what, k));
 endtask
 
 // every copy deleted, then one delete more of each key, which finds nothing
@@ -3271,7 +3274,8 @@ function automatic void group_check_round(int first_cmd, int first_cpl, string w
     if (completion[47:32] != word[47:32])
       tb_error($sformatf("%s: completion %016x for command %016x", what, completion, word));
     if (word[63:60] == OP_INSERT && completion[59:56] != STATUS_DONE)
-      tb_error($sformatf("%s: insert %016x completed with status %0d", what, word, completion[59:56]));
+      tb_error($sformatf("%s: insert %016x completed with status %0d", what, word, completion[59:56]
+               ));
     if (completed - from > bound) begin
       tb_error($sformatf(
                "%s: command %016x accepted at %0d completed at %0d, %0d cycles after %0d, bound %0d",
@@ -3321,8 +3325,9 @@ task automatic group_round(int offset);
   group_expect_overflow({what, ", both inserts done"});
   accepted  = spec_cmd_cycle[first_cmd+17];
   completed = spec_cpl_cycle[first_cpl+17];
-  $display("%s: first insert completed at %0d, second accepted %0d later, completed %0d after its acceptance with status %0d",
-           what, started, accepted - started, completed - accepted, spec_cpl_word[first_cpl+17][59:56]);
+  $display(
+      "%s: first insert completed at %0d, second accepted %0d later, completed %0d after its acceptance with status %0d",
+      what, started, accepted - started, completed - accepted, spec_cpl_word[first_cpl+17][59:56]);
   if (accepted != started + offset)
     tb_error($sformatf("%s: second insert accepted %0d cycles behind", what, accepted - started));
 
@@ -3338,7 +3343,9 @@ endtask
 task automatic group_round_full(int first, int second);
   int copies[4] = '{4, 4, 4, 4};
   int order[4] = '{0, 2, 1, 3};
-  string what = $sformatf("chain group filled by all keys, inserts of keys %0d and %0d", first, second);
+  string what = $sformatf(
+      "chain group filled by all keys, inserts of keys %0d and %0d", first, second
+  );
   int first_cmd;
   int first_cpl;
   longint from;
@@ -3358,7 +3365,8 @@ task automatic group_round_full(int first, int second);
     reg_read("STASH_COUNT", 0, stash);
   end
   if (stash != 0) begin
-    tb_error($sformatf("%s: STASH_COUNT %0d after the fill, so the buckets are not full", what, stash));
+    tb_error($sformatf(
+             "%s: STASH_COUNT %0d after the fill, so the buckets are not full", what, stash));
     return;
   end
 
@@ -3371,10 +3379,11 @@ task automatic group_round_full(int first, int second);
   group_expect_overflow({what, ", both inserts done"});
   from = spec_cpl_cycle[first_cpl+16];
   if (spec_cmd_cycle[first_cmd+17] > from) from = spec_cmd_cycle[first_cmd+17];
-  $display("%s: second insert accepted %0d cycles after the first, completed %0d cycles after the first's completion (%0d after the later of that and its acceptance) with status %0d",
-           what, spec_cmd_cycle[first_cmd+17] - spec_cmd_cycle[first_cmd+16],
-           spec_cpl_cycle[first_cpl+17] - spec_cpl_cycle[first_cpl+16],
-           spec_cpl_cycle[first_cpl+17] - from, spec_cpl_word[first_cpl+17][59:56]);
+  $display(
+      "%s: second insert accepted %0d cycles after the first, completed %0d cycles after the first's completion (%0d after the later of that and its acceptance) with status %0d",
+      what, spec_cmd_cycle[first_cmd+17] - spec_cmd_cycle[first_cmd+16],
+      spec_cpl_cycle[first_cpl+17] - spec_cpl_cycle[first_cpl+16],
+      spec_cpl_cycle[first_cpl+17] - from, spec_cpl_word[first_cpl+17][59:56]);
 
   wait_idle();
   group_expect_overflow({what, ", quiet"});
