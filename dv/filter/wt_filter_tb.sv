@@ -54,6 +54,12 @@ module wt_filter_tb #(
   // touches its banks.
   localparam longint INSERT_TO_STASH_BOUND = 30;
 
+  // Arrivals of y after the completion of x in insert_chain_group, and the groups it tries. Every
+  // arrival falls inside the chain of x at each size, because a move takes at least 6 cycles.
+  localparam int GROUP_FIRST_OFFSET = 19;
+  localparam int GROUP_LAST_OFFSET = 28;
+  localparam int GROUP_COUNT = 4;
+
   typedef enum int {
     LOOKUP_NONE,
     LOOKUP_MIXED,
@@ -1935,6 +1941,178 @@ module wt_filter_tb #(
              worst, INSERT_TO_STASH_BOUND);
   endtask
 
+  // Four buckets closed under two fingerprints f1 and f2 with different hashes. (b0, f1) and
+  // (b2, f1) take the pairs {b0, b1} and {b2, b3}, and x = (b0, f2) and y = (b1, f2) take {b0, b2}
+  // and {b1, b3}, so a chain started in them never leaves the group. The fillers fill all four
+  // buckets in an order in which every insert finds a free slot: eight copies of (b0, f1) fill
+  // b0 and b1, then either eight copies of (b2, f1), or two of x and two of y (which can only go
+  // to b2 and b3) and four of (b2, f1).
+  function automatic bit build_group(wt_square square, logic [INDEX_W-1:0] b0, logic [FP_W-1:0] f1,
+                                     logic [FP_W-1:0] f2, bit four_flows);
+    logic [INDEX_W-1:0] b1 = board.ordered.other(b0, f1);
+    logic [INDEX_W-1:0] b2 = board.ordered.other(b0, f2);
+    logic [INDEX_W-1:0] b3 = board.ordered.other(b1, f2);
+    if (b1 == b2 || board.ordered.other(b2, f1) != b3) return 0;
+    square.x = make_flow(b0, f2);
+    square.y = make_flow(b1, f2);
+    square.filler.delete();
+    repeat (2 * SLOTS) square.filler.push_back(make_flow(b0, f1));
+    if (four_flows) begin
+      repeat (SLOTS / 2) square.filler.push_back(square.x);
+      repeat (SLOTS / 2) square.filler.push_back(square.y);
+      repeat (SLOTS) square.filler.push_back(make_flow(b2, f1));
+    end else begin
+      repeat (2 * SLOTS) square.filler.push_back(make_flow(b2, f1));
+    end
+    return 1;
+  endfunction
+
+  // x finds both buckets full while no chain runs, so it completes and starts a chain that stays
+  // in the group and parks its last victim. y arrives while that chain runs and finds both of its
+  // buckets full, so it must take a free stash entry and complete within the command's own share
+  // (6N + 30, N = 0) of the completion bound. Every round starts from reset, so the chain keeps its
+  // timing, and y arrives at one offset from the completion of x. The last round of each group
+  // fills it with all four flows and sends y right behind x.
+  task automatic test_insert_chain_group();
+    wt_square square = new();
+    int rounds = GROUP_LAST_OFFSET - GROUP_FIRST_OFFSET + 2;
+    longint worst = 0;
+    ready_percent = 100;
+    lookup_mode   = LOOKUP_NONE;
+
+    for (int group = 0; group < GROUP_COUNT; group++) begin
+      logic [INDEX_W-1:0] b0;
+      logic [FP_W-1:0] f1;
+      logic [FP_W-1:0] f2;
+      flow_t absent;
+      bit found;
+
+      found = 0;
+      for (int attempt = 0; attempt < 400 && !found; attempt++) begin
+        b0 = INDEX_W'(rng.below(BUCKETS));
+        f1 = FP_W'(rng.below(4095) + 1);
+        f2 = FP_W'(rng.below(4095) + 1);
+        found = build_group(square, b0, f1, f2, 0);
+      end
+      if (!found) begin
+        board.fail("no group of four buckets for this configuration");
+        return;
+      end
+      absent = make_flow(b0, f1);
+      while (absent.fp == f1 || absent.fp == f2) absent.fp = FP_W'(rng.below(4095) + 1);
+      $display("group %0d: b0 %0h f1 %0h f2 %0h, x %0h/%0h, y %0h/%0h", group, b0, f1, f2,
+               square.x.index, square.x.fp, square.y.index, square.y.fp);
+
+      for (int round = 0; round < rounds; round++) begin
+        bit behind = (round == rounds - 1);
+        int offset = GROUP_FIRST_OFFSET + round;
+        string where;
+        flow_t flows[$];
+        logic [TAG_W-1:0] tag;
+        longint completions_before;
+        longint commands_before;
+        longint x_done;
+        longint y_taken;
+        longint y_done;
+        longint began;
+        longint latency;
+        bit sent;
+
+        x_done  = -1;
+        y_taken = -1;
+        void'(build_group(square, b0, f1, f2, behind));
+        where = behind ? $sformatf("group %0d, y behind x", group) :
+            $sformatf("group %0d, offset %0d", group, offset);
+        restart();
+        stash_cycles = 0;
+        stash_max = 0;
+        service_max = 0;
+        service_on = 1'b1;
+        fill_square(square);
+        expect_stash(0, {where, ": filled group"});
+        if (int'(status.occupancy) != 4 * SLOTS)
+          board.fail($sformatf("%s: occupancy %0d in the filled group", where, status.occupancy));
+
+        completions_before = board.completions;
+        commands_before = board.commands;
+        issue(OP_INSERT, square.x, 1, STATUS_DONE);
+        tag  = next_tag;
+        sent = behind;
+        if (behind) issue(OP_INSERT, square.y, 1, STATUS_DONE);
+        do begin
+          @(negedge clk);
+          if (x_done < 0 && board.completions > completions_before) x_done = previous_done;
+          if (y_taken < 0 && board.commands >= commands_before + 2) y_taken = cycle;
+
+          // y reaches the ports exactly offset cycles after the completion of x
+          if (!sent && x_done >= 0 && cycle + 2 >= x_done + longint'(offset)) begin
+            if (int'(status.stash_count) != 0)
+              board.fail($sformatf(
+                         "%s: stash_count %0d before y, so the chain of x no longer runs",
+                         where,
+                         status.stash_count
+                         ));
+            issue(OP_INSERT, square.y, 1, STATUS_DONE);
+            sent = 1'b1;
+          end
+        end while (board.completions < completions_before + 2);
+        y_done = previous_done;
+        @(negedge clk);
+        if (int'(status.stash_count) < 1 || int'(status.stash_count) > 2)
+          board.fail($sformatf(
+                     "%s: stash_count %0d after y, expected y and at most the parked victim",
+                     where,
+                     status.stash_count
+                     ));
+        service_on = 1'b0;
+
+        began = (arrival[int'(tag)] > x_done) ? arrival[int'(tag)] : x_done;
+        latency = y_done - began;
+        if (latency > worst) worst = latency;
+        $display("%s: y arrived %0d and was taken %0d cycles after x completed, done after %0d",
+                 where, arrival[int'(tag)] - x_done, y_taken - x_done, latency);
+        if (!behind && arrival[int'(tag)] != x_done + longint'(offset))
+          board.fail(
+              $sformatf(
+              "%s: y arrived %0d cycles after x completed", where, arrival[int'(tag)] - x_done));
+        if (latency > INSERT_TO_STASH_BOUND)
+          board.fail($sformatf(
+                     "%s: the insert of y took %0d cycles, bound %0d",
+                     where,
+                     latency,
+                     INSERT_TO_STASH_BOUND
+                     ));
+        if (service_max > INSERT_TO_STASH_BOUND && service_max > latency)
+          board.fail($sformatf(
+                     "%s: a filler or x took %0d cycles, bound %0d",
+                     where,
+                     service_max,
+                     INSERT_TO_STASH_BOUND
+                     ));
+
+        // The group holds 18 flows in 16 slots, so after the chain y and its last victim stay
+        // out of the buckets, and a drain in progress holds one of them.
+        wait_quiet(8 * CFG.max_relocations);
+        if (int'(status.stash_count) < 1 || int'(status.stash_count) > 2 || stash_max > 2)
+          board.fail($sformatf(
+                     "%s: stash_count %0d after the chain, at most %0d, expected 1 or 2",
+                     where,
+                     status.stash_count,
+                     stash_max
+                     ));
+        stash_cycles = -1;
+
+        // every copy is looked up and deleted, and the model decides each status
+        square_flows(square, flows);
+        flows.push_back(square.y);
+        flows.push_back(absent);
+        empty_flows(flows, where);
+      end
+    end
+    $display("MEASURE insert chain group: longest insert of y %0d cycles (bound %0d)", worst,
+             INSERT_TO_STASH_BOUND);
+  endtask
+
   // y waits in the stash behind the held chain of x, and the chain parks its victim. A delete of a
   // filler then lets a drain find a free slot. Each round deletes y, or looks up one flow, at one
   // offset from that delete, across the drain's moves.
@@ -2214,6 +2392,7 @@ module wt_filter_tb #(
       "flush_sweep": test_flush_sweep();
       "reset_sweep": test_reset_sweep();
       "insert_meets_chain": test_insert_meets_chain();
+      "insert_chain_group": test_insert_chain_group();
       "insert_wait": test_insert_wait();
       "delete_held_victim": test_delete_held_victim();
       default: board.fail({"unknown test ", test_name});
