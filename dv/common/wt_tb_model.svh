@@ -76,12 +76,11 @@ localparam int AT_VERDICT = T_DECISION;
 localparam int TIME_SLACK = 3;
 
 // Host FIFO admission. A frame's first beat reaches the host unit at T_STEER,
-// and the host unit adds D - T_STEER = 4 cycles. The specification leaves open
-// where inside those cycles a frame is admitted, a beat starts to hold its slot
-// and a taken beat gives it back. The pipeline is fixed, though, so one write
+// and the host unit adds D - T_STEER = 4 cycles. The model does not take the
+// admission cycle from the specification. The pipeline is fixed, so one write
 // offset (-3 to 0 from T_STEER) and one take offset (-3 to +4) hold for every
-// frame. The model keeps the pairs of offsets that no decided admission has
-// ruled out, and a frame is sure of room only when every pair left gives it.
+// frame, and the model keeps the pairs of offsets that no decided admission
+// has ruled out. A frame is sure of room only when every pair left gives it.
 localparam int HOST_FIFO_BEATS = 256;
 localparam int AT_HOST = T_STEER;
 localparam int HOST_UNIT_SLACK = 3;

@@ -2989,9 +2989,9 @@ task automatic test_spec_synack_credit();
   model.tx_drops_allowed = 0;
 endtask
 
-// A SYN-ACK counts against the 32 from its SYN's decision, T_DECISION cycles after
-// the first beat. With 32 held, one held SYN-ACK leaves K cycles after a probe SYN's
-// first beat (+credit_leave=K, 20 if not given). Before the decision the probe is
+// A SYN-ACK counts against the 32 from 60 cycles after its SYN's first beat, two
+// cycles after T_DECISION. With 32 held, one held SYN-ACK leaves K cycles after a probe
+// SYN's first beat (+credit_leave=K, 20 if not given). Before that cycle the probe is
 // answered and the next SYN finds the queue full again; after it the probe finds the
 // queue full and the next SYN is answered. K within two cycles of T_DECISION is
 // refused, because the cycle the test lets a beat leave is only that exact.
