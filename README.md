@@ -48,8 +48,8 @@ the test that covers each finding.
   banks, each driven from its own input registers with its read data
   registered, a lookup every cycle, inserts with up to 32 relocations
   steered by peeks at the residents' other buckets, a relocation move of 6
-  cycles, a 16-entry stash that takes an insert meeting a running chain
-  and is drained between commands, a victim register visible to lookups,
+  cycles, a 16-entry stash that takes an insert meeting a running chain,
+  so that no insert waits for a chain, and is drained between commands, a victim register visible to lookups,
   deletes, and flush as a barrier.
 - 32-entry pending table that covers the gap between a tagged ACK and the
   host agent's insert.
@@ -212,10 +212,10 @@ and before unit layout kept each unit's submodules apart, and it was not
 rerun since. The TX arbiter ran on this revision's RTL, with its MAC TX
 output stage. The known issues give the state of every other unit.
 
-Verification status: 97 top-level tests (nine of them the random soak on
+Verification status: 104 top-level tests (nine of them the random soak on
 fixed seeds, five of those with Host RX ready 5% to 55% of the time, and 43
-written rule by rule from the specification), 55 filter unit tests, the
-register unit test, the parser unit test (fragments, extension headers and the
+written rule by rule from the specification), 57 filter unit tests, the
+register unit test and its clock gate test, the parser unit test (fragments, extension headers and the
 SYN-ACK's kept sum), the SYN-ACK builder's
 elaboration check and the state budget test run in `make test`, the
 simulations from random initial state. The reference model tells a frame
@@ -253,7 +253,6 @@ same edge. The testbench now drops it one edge later.
 | Layout of seven units | Only the cookie engine and the TX arbiter pass `make pnr`. The flow hasher was started three times and stopped each time in the first iteration of detailed routing for lack of memory on a machine shared with the test suite and other jobs (9.9 GB at 10% with 6 threads, 6.6 GB at about 15% with 4 threads, and 9.2 GB at 20% with 4 threads on a die shrunk to 60% utilization), so none of them counts as an attempt. Its global routing met setup at WC (+1,243.7 ps at 40% utilization, +1,262.5 ps at 60%) without overflow. The verdict was stopped in the first iteration of detailed routing (30%, 815 violations, 9.2 GB) for lack of time, after global routing had met setup at WC (+184.3 ps). The host unit was stopped at 30% of the first iteration of detailed routing (563 violations, 10.6 GB after 2.5 minutes) to free memory for the test suite. These three ran on RTL older than this revision's. The parser, the register unit and the SYN-ACK builder were not run on this revision, and the filter's run is described in the next row. The register unit's layout therefore does not yet show its gated clock branches routed; a clock tree run of the stock flow on the unit alone (not `make pnr`) built one subtree under each of its gated nets, with the gate enables at +1,004.4 ps setup and +113.6 ps hold at WC. What limits these runs is the detailed router's pin access and its memory, which the design notes' layout section describes. |
 | Filter layout and arbitration | The filter's memory side was redesigned so that every RAM macro input is driven straight from a flop of its own bank (all 2,160 driven pins, checked on the netlist) and read data is registered once. `make synth-timing` on the filter alone gives +702.2 ps on flop data pins at WC before placement, but the longest path from an engine to a bank's input registers is still 1.08 ns through about 14 gates and 10 buffers, the grants are decided in the cycle before the bank registers from engine state rather than from a registered request stage, and the lookup's bucket pair is not taken early from the hasher. One `make pnr` run of the filter on this revision (658 um die, 48 tiles) met setup at WC after detailed placement (+8.1 ps, where release 1.0 missed by 349.6 ps), after clock tree synthesis and repair (+0.5 ps) and after global routing and repair (+51.0 ps, no negative slack), and was stopped at the start of detailed routing for lack of time, so it is not an attempt and hold and the routed figures are not known. Its hold repair put buffers between some write-data registers and the RAM pins. A keep attribute on the banks' write-data registers, which stops synthesis from merging the 16 sets into one, still sits in the RTL instead of in the synthesis scripts. |
 | Relocation proof on the final filter | The CI filter jobs passed on the filter RTL of this revision with a change since taken out, and the no-false-negative k-induction across relocation chains (`make formal-deep`) passed at length 10 on the redesigned filter before its last change (a repeated lookup that misses once a flush has started). The deep jobs were not run on the final filter. The model has one bucket pair and two fixed fingerprints, as `formal/README.rst` describes. |
-| `filter_insert_meets_chain_small`, `filter_insert_meets_chain_mid` | An insert that finds both buckets full while a chain runs goes to the stash without waiting, except when the chain keeps a word of the insert's pair between steps or lookups hold the banks, and then it waits for the chain, which these tests catch. A change that let such an insert read the chain's word and go to the stash passed them, but its induction proof failed and `top_measure_fill_fp` then saw one false negative (an ACK missed although a live flow shared its pair and fingerprint), so it was taken out. `top_measure_command_wait` and `filter_insert_wait_*` check every command's wait against the specification's bound. |
 | Maintenance held by lookups | A relocation move or a command waits while lookups hold its bank. The specification bounds the wait by the longest run N of consecutive frame starts on MAC RX (a move takes at most 6 + 2N cycles). The block accepts a one-beat frame in every cycle for as long as the MAC sends them, which is above line rate, and during such a run two flows that read a common bank hold off maintenance on it until the run ends. The command rate of the requirements rests on the average command time, not on the completion bound of 364 cycles at N = 1. |
 | Gate-level flops from Liberty | `make gl-top` simulates flops from the platform's Liberty functions, because Verilator misorders the platform's UDP flop models, and its clock-gate cell from the latch model in `dv/gl/asap7_icg.v`, because Yosys does not read the cell's state table. Only `make gl` (one frame, Icarus) runs the platform's own models of both. |
 | Soak and the host FIFO's admission cycle | The reference model does not apply the specification's admission rule (cycle 60 of the frame, counting the beats written and taken before it) directly. It keeps every pair of offsets (writes 0 to 3 cycles early, takes 3 early to 4 late) that no admitted or surely host-dropped frame has ruled out, and decides every other frame with the pairs left. In the four heavy-backpressure soaks the pairs narrow to the specification's one in the first segment whose backpressure fills the FIFO, and no frame is left open by its admission. A soak fails if one is. The residual weakness is in the frames checked before the pairs narrow: one that can only have been forwarded and is missing is taken as a host drop and rules out the pairs that gave it room, so a wrong verdict drop of it is caught only when a later admission contradicts the pairs it left. Frames without room whose verdict the specification leaves open (a lookup racing an insert of its flow) are still settled by the counters at each quiet point, each to one of its own legal outcomes. |
