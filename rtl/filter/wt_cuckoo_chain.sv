@@ -364,7 +364,7 @@ module wt_cuckoo_chain #(
   end
 
   // Peeks go with the read of a swap, to banks of that group that neither the lookup nor the read
-  // takes. The command engine never reads in a cycle in which we read and never commits in a cycle
+  // takes. The command engine never reads in the group of our read and never commits in a cycle
   // in which we commit, so it cannot meet a peek. Peeks take no scoreboard entry and their data
   // only steers the choice, so a stale peek costs a step and never a slot. The first resident on
   // a bank takes it, and the address is driven to both groups.
