@@ -400,24 +400,21 @@ from the registered match without reading. That path never writes a bank.
 Removing the victim ends the chain, as the specification asks
 (``filter_delete_victim_small``).
 
-``make synth-timing`` on the filter alone (``SYN_DESIGN=wt_cuckoo_filter``)
-gives 22,884 cells with its units kept apart, against 20,268 for the filter
-before the bank registers. The 3,072 read and write data registers are
-partly paid for by the shared sweep address and the two chain hashes. The
-worst setup slack on flop data pins at the slow corner is +702.2 ps
-(+332.7 ps before), and the worst slack the report gives overall, +401.7 ps
-(+31.8 ps before), is on the asynchronous reset pins, which are not
-buffered before placement. Every input pin of the 48 tiles is driven
-straight by a flop of its bank in the synthesized netlist, apart from the 21
-unused data bits of each bank, which are tied low. The longest path from an
-engine to a bank input register takes 1.08 ns through about 14 gates and 10
-buffers before placement, and the wire across the die comes on top of that
-in layout. ``make pnr`` has not been run on this revision. The whole block
-synthesized flat (``make synth-flat``) came to 149,624 cells before the
-SYN-ACK checksum change was merged and to 150,112 after it, 112 cells over
-the limit of 150,000, so the limit is not met at this revision. Cuts not yet
-taken in the filter are the registered bucket stage of the lookup (about
-110 flops) and the per-group room flags of the peeks (about 130 cells).
+``make synth-timing`` on the filter alone (``SYN_DESIGN=wt_cuckoo_filter``,
+with its units kept apart by ``syn/keep_units.tcl``) gives 22,961 cells,
+against 20,268 for the filter before the bank registers. The 3,072 read and
+write data registers are partly paid for by the shared sweep address and the
+two chain hashes. The worst setup slack on flop data pins at the slow corner
+is +702.0 ps, from the command input through the chain's scoreboard probe
+for its next read, and the
+worst slack the report gives overall, +392.6 ps, is on the asynchronous
+reset pins, which are not buffered before placement. Every input pin of the
+48 tiles is driven straight by a flop of its bank in the synthesized
+netlist, apart from the 21 unused data bits of each bank, which are tied
+low. The wire across the die comes on top of these paths in layout, which
+the Layout section describes. Cuts not yet taken in the filter are the
+registered bucket stage of the lookup (about 110 flops) and the per-group
+room flags of the peeks (about 130 cells).
 
 Verdict and delay line
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -796,14 +793,11 @@ Area
 ``make synth`` synthesizes the block as one flat netlist, the way it goes
 to layout, and its count is the one the specification limits to 150,000
 standard cells. Only the cookie engine's half-rounds stay modules of their
-own (see the hasher notes). On this revision it counts 148,996 cells with
-+398.8 ps of setup slack on data pins at the slow corner, the worst path
-lying inside the option parser. The revision before the MAC TX output stage
-and the kept-sum SYN-ACK checksum counted 148,254. With the output stage
-alone the count was 149,222, and 150,419 before the stage was reworked
-(see the arbiter notes). ``make synth-units``
+own (see the hasher notes). On this revision it counts 143,931 cells with
++250.9 ps of setup slack on data pins at the slow corner, the worst path
+lying inside the option parser. ``make synth-units``
 keeps the nine units as separate modules for the per-unit count and gives
-153,770, because optimization stops at the unit boundaries and each unit
+149,006, because optimization stops at the unit boundaries and each unit
 port gets a buffer. Unit layout (``make pnr``) synthesizes each unit the
 same way.
 
