@@ -406,9 +406,9 @@ against 20,268 for the filter before the bank registers. The 3,072 read and
 write data registers are partly paid for by the shared sweep address and the
 two chain hashes. The worst setup slack on flop data pins at the slow corner
 is +702.0 ps, from the command input through the chain's scoreboard probe
-for its next read, and the
-worst slack the report gives overall, +392.6 ps, is on the asynchronous
-reset pins, which are not buffered before placement. Every input pin of the
+for its next read. The worst slack over all endpoints, which include the
+asynchronous reset pins that are not buffered before placement, is
++392.6 ps. Every input pin of the
 48 tiles is driven straight by a flop of its bank in the synthesized
 netlist, apart from the 21 unused data bits of each bank, which are tied
 low. The wire across the die comes on top of these paths in layout, which
