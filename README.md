@@ -149,7 +149,7 @@ revision. `make synth` figures are before placement at the slow corner.
 | Forwarding latency | fixed, at most 80 cycles | 64 cycles for every forwarded beat | `make test` (`top_latency`) |
 | Receive drops, one 64-byte frame a cycle for 200,000 cycles with 2,353 commands at one every 85 cycles, at 95% occupancy | none | none, every frame accounted for | `make test` (`top_measure_flood`) |
 | Receive drops, back-to-back 64-byte SYNs and 65-byte frames | none | none | `make test` (`top_syn_burst_64`, `top_syn_burst_65`) |
-| Command wait (completion minus acceptance) at 95% occupancy, pairs of back-to-back inserts and pairs of deletes at one command every 85 cycles, 65-byte frames back to back for 200,000 cycles | 5 million commands a second, each completed within the specification's bound (364 cycles at N = 1) | CMDWAIT_FIGURES | `make test` (`top_measure_command_wait`) |
+| Command wait (completion minus acceptance) at 95% occupancy, pairs of back-to-back inserts and pairs of deletes at one command every 85 cycles, 65-byte frames back to back for 200,000 cycles | 5 million commands a second, each completed within the specification's bound (364 cycles at N = 1) | 65-byte frames: worst 21, mean 14.3 cycles, longest interval against the bound 13 cycles, no wait on `cmd_tready`; one 64-byte frame every cycle: worst 24, mean 14.7 cycles | `make test` (`top_measure_command_wait`) |
 | False positives of absent flows at 95% occupancy | at most 0.25% | 0.194% and 0.192% of 100,000 | `make test` (`filter_full_95`, `top_measure_fill_fp`) |
 | Insert failures at 95%, back-to-back fill and churn at the command rate | at most 1 in 10,000 | 0 of 249,037 (back-to-back fill), 0 of 1,177 (churn) | `make test` (`top_measure_fill_fp`, `top_measure_flood`, `filter_full_95`) |
 | Stored state per connection at 95% | at most 13 bits | 12.64 bits (installed tile bits 15.40) | `make test` (`budget_state_bits`) |
