@@ -9,6 +9,8 @@ FORMAL_JOBS := \
     host_cmd_order:wt_host_cmd:order \
     pending_owner:wt_pending:owner \
     cuckoo_progress:wt_cuckoo:progress \
+    cuckoo_insert_bound:wt_cuckoo:insert_bound \
+    cuckoo_insert_reach:wt_cuckoo:insert_reach \
     synack_queue_order:wt_synack_queue:order \
     cuckoo_contents:wt_cuckoo:contents \
     cuckoo_control:wt_cuckoo:control \

@@ -14,7 +14,11 @@ module wt_cuckoo_formal #(
     parameter bit REACH = 1'b0,
     parameter bit DEEP = 1'b0,
     parameter bit INVARIANTS = 1'b1,
+    parameter bit INSERT_CHECK = 1'b0,
+    parameter bit INSERT_REACH = 1'b0,
+    parameter bit LOOKUPS = 1'b1,
     parameter int unsigned PROGRESS_BOUND = 60,
+    parameter int unsigned INSERT_BOUND = 36,
     localparam int unsigned INDEX_W = wt_synp_pkg::INDEX_W,
     localparam int unsigned FP_W = wt_synp_pkg::FP_W
 ) (
@@ -158,7 +162,9 @@ module wt_cuckoo_formal #(
   logic [GROUPS-1:0][INDEX_W-1:0] chain_pair;
   logic chain_target_group;
   logic [GROUPS-1:0][WORD_W-1:0] chain_word;
-  logic engine_holds_data;
+  logic [GROUPS-1:0] engine_holds_word;
+  logic engine_skip_insert;
+  logic engine_writes_read;
   logic engine_search_true;
   logic engine_past_pair;
   logic [GROUPS-1:0][INDEX_W-1:0] engine_pair;
@@ -239,7 +245,9 @@ module wt_cuckoo_formal #(
       .chain_pair        (chain_pair),
       .chain_target_group(chain_target_group),
       .chain_word        (chain_word),
-      .engine_holds_data (engine_holds_data),
+      .engine_holds_word (engine_holds_word),
+      .engine_skip_insert(engine_skip_insert),
+      .engine_writes_read(engine_writes_read),
       .engine_search_true(engine_search_true),
       .engine_past_pair  (engine_past_pair),
       .engine_pair       (engine_pair),
@@ -325,6 +333,29 @@ module wt_cuckoo_formal #(
       for (int i = 0; i < QUEUE - 1; i++) queue_cmd[i] <= queue_cmd[i+1];
     end
     if (accept) queue_cmd[tail] <= cmd;
+  end
+
+  // An insert taken while a chain runs must not wait for it, so it is held to its own bound.
+  logic meets_chain;
+  logic [QUEUE-1:0] queue_meets;
+  logic [QUEUE-1:0] next_meets;
+  logic met_chain_done;
+
+  assign meets_chain = chain_busy && (cmd.opcode == OP_INSERT) && !is_bad(
+      cmd.opcode, cmd.fp, cmd.bad
+  );
+  assign met_chain_done = complete && queue_meets[0];
+
+  always_comb begin
+    for (int i = 0; i < QUEUE; i++) begin
+      next_meets[i] = (complete && (i < QUEUE - 1)) ? queue_meets[i+1] : queue_meets[i];
+    end
+    if (accept) next_meets[tail] = meets_chain;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) queue_meets <= '0;
+    else queue_meets <= next_meets;
   end
 
   // copies of the tracked flow
@@ -436,7 +467,7 @@ module wt_cuckoo_formal #(
     return words[index[IW-1]][index[BANK_SEL_W-1:0]][WORD_AW'(index>>4)];
   endfunction
 
-  logic engine_words_true;
+  logic [GROUPS-1:0] engine_words_true;
   logic engine_pair_true;
   logic [INDEX_W-1:0] engine_index;
   logic [INDEX_W-1:0] engine_alt;
@@ -463,15 +494,9 @@ module wt_cuckoo_formal #(
   endfunction
 
   always_comb begin
-    engine_words_true = 1'b1;
     for (int g = 0; g < GROUPS; g++) begin
-      if (word_kept(
-              engine_pair[g], tracked_base, tracked_alt
-          ) && (engine_word[g] != word_at(
-              bank_word, engine_pair[g]
-          ))) begin
-        engine_words_true = 1'b0;
-      end
+      engine_words_true[g] = !word_kept(engine_pair[g], tracked_base, tracked_alt) ||
+          (engine_word[g] == word_at(bank_word, engine_pair[g]));
       chain_words_true[g] = !word_kept(chain_pair[g], tracked_base, tracked_alt) ||
           (chain_word[g] == word_at(bank_word, chain_pair[g]));
     end
@@ -825,10 +850,10 @@ module wt_cuckoo_formal #(
   end
 
   // progress needs a draining completion port and room between lookups
-  if (PROGRESS) begin : g_progress_assume
+  if (PROGRESS || INSERT_CHECK) begin : g_progress_assume
     always_comb begin
       assume (cpl_ready);
-      if (lookup_q) assume (!lookup_valid);
+      if (lookup_q || !LOOKUPS) assume (!lookup_valid);
     end
   end
 
@@ -932,13 +957,15 @@ module wt_cuckoo_formal #(
         assert (indexes_reduced);
         if (DEEP) assert (domain_kept);
         assert ($countones(stash_reserved) == (victim_valid ? 1 : 0));
-        if (engine_holds_data) assert (engine_words_true);
+        assert ((engine_holds_word & ~engine_words_true) == '0);
+        assert ((engine_holds_word & ~engine_owns_word) == '0);
+        assert (engine_skip_insert);
+        assert (engine_writes_read);
         assert (engine_search_true);
         if (engine_past_pair) assert (engine_pair_true);
         if (chain_past_pair) assert (chain_pair_true);
         if (chain_holds_word[0]) assert (chain_words_true[0] && chain_owns_word[0]);
         if (chain_holds_word[1]) assert (chain_words_true[1] && chain_owns_word[1]);
-        if (engine_holds_data) assert (engine_owns_word == '1);
         assert (int'(chain_steps) <= MAX_RELOCATIONS);
         if (chain_busy && chain_draining) assert (chain_steps == '0);
       end
@@ -966,6 +993,21 @@ module wt_cuckoo_formal #(
   if (PROGRESS) begin : g_progress_assert
     always_comb begin
       if (rst_n && (queue_count != '0)) assert (int'(queue_age[0]) < PROGRESS_BOUND);
+    end
+  end
+
+  // an insert that meets a chain completes within its own bound
+  if (INSERT_CHECK) begin : g_insert_assert
+    always_comb begin
+      if (rst_n && (queue_count != '0) && queue_meets[0]) begin
+        assert (int'(queue_age[0]) < INSERT_BOUND);
+      end
+    end
+  end
+
+  if (INSERT_REACH) begin : g_insert_cover
+    always_comb begin
+      if (rst_n) cover (met_chain_done);
     end
   end
 `else
@@ -1099,9 +1141,15 @@ module wt_cuckoo_formal #(
         && stash_fp[chain_drain_sel] == chain_drain_fp
         && stash_index[chain_drain_sel] == chain_drain_index);
     a_engine_words :
-    assert property (@(posedge clk) disable iff (!rst_n) engine_holds_data |-> engine_words_true);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (engine_holds_word & ~engine_words_true) == '0);
     a_engine_owns_words :
-    assert property (@(posedge clk) disable iff (!rst_n) engine_holds_data |-> engine_owns_word == '1);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (engine_holds_word & ~engine_owns_word) == '0);
+    a_engine_skip_insert :
+    assert property (@(posedge clk) disable iff (!rst_n) engine_skip_insert);
+    a_engine_writes_read :
+    assert property (@(posedge clk) disable iff (!rst_n) engine_writes_read);
     a_chain_steps :
     assert property (@(posedge clk) disable iff (!rst_n)
         int'(chain_steps) <= MAX_RELOCATIONS && (!(chain_busy && chain_draining) || chain_steps == '0));
@@ -1154,6 +1202,11 @@ module wt_cuckoo_formal #(
         lookup_valid |-> lookup_tracked && lookups_in_flight == '0);
   end
 
+  if (!LOOKUPS) begin : g_lookup_check
+    a_no_lookups :
+    assert property (@(posedge clk) disable iff (!rst_n) !lookup_valid);
+  end
+
   if (DEEP) begin : g_fixed_check
     a_fixed_pair :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -1173,6 +1226,16 @@ module wt_cuckoo_formal #(
     assert property (@(posedge clk) disable iff (!rst_n)
         queue_count != '0 |-> int'(queue_age[0]) < PROGRESS_BOUND);
   end
+
+  // an insert that meets a chain completes within its own bound
+  if (INSERT_CHECK) begin : g_insert_assert
+    a_insert_meets_chain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_count != '0 && queue_meets[0] |-> int'(queue_age[0]) < INSERT_BOUND);
+  end
+
+  c_insert_meets_chain :
+  cover property (@(posedge clk) disable iff (!rst_n) met_chain_done);
 `endif
 
 endmodule

@@ -97,7 +97,9 @@ module wt_cuckoo_formal_dut #(
     output logic [GROUPS-1:0][INDEX_W-1:0] chain_pair,
     output logic chain_target_group,
     output logic [GROUPS-1:0][WORD_W-1:0] chain_word,
-    output logic engine_holds_data,
+    output logic [GROUPS-1:0] engine_holds_word,
+    output logic engine_skip_insert,
+    output logic engine_writes_read,
     output logic engine_search_true,
     output logic engine_past_pair,
     output logic [GROUPS-1:0][INDEX_W-1:0] engine_pair,
@@ -244,15 +246,31 @@ module wt_cuckoo_formal_dut #(
     else side_run <= u_filter.u_command.side_ready || (side_run && u_filter.lock);
   end
 
-  assign engine_holds_data = u_filter.lock && (u_filter.u_command.state != ENGINE_DATA)
-      && !u_filter.u_command.side_ready && !side_run;
+  // An insert leaves out the word of a bucket the chain holds, so it holds only the others.
+  for (genvar g = 0; g < GROUPS; g++) begin : g_engine_word
+    assign engine_holds_word[g] = u_filter.lock && (u_filter.u_command.state != ENGINE_DATA)
+        && !u_filter.u_command.side_ready && !side_run && !u_filter.u_command.skip[g];
+  end
+
+  // from its reads to its commit only an insert leaves words out, and it writes only words it read
+  logic engine_after_issue;
+
+  assign engine_after_issue = (u_filter.u_command.state >= ENGINE_DATA)
+      && (u_filter.u_command.state <= ENGINE_RAM);
+  assign engine_skip_insert = !engine_after_issue || (u_filter.u_command.skip == '0)
+      || u_filter.u_command.is_insert;
+  assign engine_writes_read = (u_filter.u_command.state != ENGINE_COMMIT)
+      || !u_filter.u_command.writes_bank
+      || !u_filter.u_command.skip[u_filter.u_command.action_group];
   assign engine_past_pair = (u_filter.u_command.state >= ENGINE_ISSUE)
       && (u_filter.u_command.state <= ENGINE_RAM);
 
-  // the stash search made as the words arrived still stands until the commit
+  // The stash search made as the words arrived still stands until the commit. An insert that left
+  // out both words made none.
   assign engine_search_true = !((u_filter.u_command.state == ENGINE_DECIDE)
       || (u_filter.u_command.state == ENGINE_COMMIT)) || u_filter.u_command.side_path
-      || side_run || ((u_filter.u_command.found_victim == u_filter.u_command.victim_match)
+      || side_run || (u_filter.u_command.skip == '1)
+      || ((u_filter.u_command.found_victim == u_filter.u_command.victim_match)
       && (u_filter.u_command.found_stash == (u_filter.u_command.stash_match != '0))
       && (!u_filter.u_command.found_stash
       || (u_filter.u_command.found_entry == u_filter.u_command.stash_sel)));

@@ -136,9 +136,11 @@ module wt_formal_tb;
 
   always @(posedge clk) host_cmd_taken <= host_cmd_valid && u_host_cmd.cmd_tready;
 
-  // filter stimulus, one free-running, one for the progress bound and one for the relocation model
-  localparam int unsigned FILTERS = 3;
+  // filter stimulus, one free-running, one for the progress bound, one for the relocation model
+  // and one for the insert bound at the full proof size
+  localparam int unsigned FILTERS = 4;
   localparam int unsigned RELOCATION = 2;
+  localparam int unsigned INSERT = 3;
 
   logic [INDEX_W-1:0] tracked_index;
   logic [FP_W-1:0] tracked_fp;
@@ -168,7 +170,8 @@ module wt_formal_tb;
       .STASH_ENTRIES  (2),
       .MAX_RELOCATIONS(2),
       .DRAIN_LEVEL    (1),
-      .PROGRESS       (1'b1)
+      .PROGRESS       (1'b1),
+      .INSERT_CHECK   (1'b1)
   ) u_progress (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -207,9 +210,25 @@ module wt_formal_tb;
       .other_fp_in  (PAIR_OTHER_FP)
   );
 
+  wt_cuckoo_formal #(
+      .INSERT_CHECK(1'b1)
+  ) u_insert (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lookup_valid (lookup_valid[INSERT]),
+      .lookup_in    (lookup_req[INSERT]),
+      .cmd_valid    (cmd_valid[INSERT]),
+      .cmd_in       (cmd[INSERT]),
+      .cpl_ready    (cpl_ready[INSERT]),
+      .tracked_index(tracked_index),
+      .tracked_fp_in(tracked_fp),
+      .other_fp_in  (flow_fp[1])
+  );
+
   assign cmd_ready[0] = u_filter.cmd_ready;
   assign cmd_ready[1] = u_progress.cmd_ready;
   assign cmd_ready[RELOCATION] = u_relocation.cmd_ready;
+  assign cmd_ready[INSERT] = u_insert.cmd_ready;
 
   // a command is replaced only after the edge that took it
   logic [FILTERS-1:0] cmd_taken;
@@ -373,6 +392,13 @@ module wt_formal_tb;
     ) == 0);
     lookup_req[RELOCATION] <= pair_lookup();
     cpl_ready[RELOCATION] <= ($urandom_range(0, 3) != 0);
+    if (!cmd_valid[INSERT] || cmd_taken[INSERT] || !rst_n) begin
+      cmd_valid[INSERT] <= ($urandom_range(0, 1) == 0);
+      cmd[INSERT] <= random_cmd(index_set, fp_set);
+    end
+    lookup_valid[INSERT] <= !lookup_valid[INSERT] && ($urandom_range(0, 3) != 0);
+    lookup_req[INSERT] <= random_lookup(index_set, fp_set);
+    cpl_ready[INSERT] <= 1'b1;
   end
 
   // activity, so that a run that checks nothing fails
@@ -392,6 +418,9 @@ module wt_formal_tb;
   int unsigned pair_checks;
   int unsigned pair_chain_hits;
   int unsigned pair_later_hits;
+  int unsigned progress_met;
+  int unsigned insert_met;
+  int unsigned pair_skips;
 
   initial begin
     cycle = 0;
@@ -414,6 +443,9 @@ module wt_formal_tb;
     pair_checks = 0;
     pair_chain_hits = 0;
     pair_later_hits = 0;
+    progress_met = 0;
+    insert_met = 0;
+    pair_skips = 0;
     host_cmd_valid = 1'b0;
     cmd_valid = '0;
     lookup_valid = '0;
@@ -438,6 +470,12 @@ module wt_formal_tb;
       if (u_relocation.compare_hit || u_relocation.compare_miss) pair_checks <= pair_checks + 1;
       if (u_relocation.hit_during_chain) pair_chain_hits <= pair_chain_hits + 1;
       if (u_relocation.hit_after_chain) pair_later_hits <= pair_later_hits + 1;
+      if (u_progress.met_chain_done) progress_met <= progress_met + 1;
+      if (u_insert.met_chain_done) insert_met <= insert_met + 1;
+      if (u_relocation.u_dut.u_filter.u_command.commit
+          && (u_relocation.u_dut.u_filter.u_command.skip != '0)) begin
+        pair_skips <= pair_skips + 1;
+      end
     end
     if (cycle == CYCLES) begin
       $display("wt_formal_tb: %0d cycles, %0d completions, %0d chains, %0d hit and %0d miss checks",
@@ -454,8 +492,13 @@ module wt_formal_tb;
                pair_checks);
       $display("wt_formal_tb: relocation model, %0d checked hits during and %0d after a chain",
                pair_chain_hits, pair_later_hits);
+      $display("wt_formal_tb: %0d and %0d inserts taken during a chain, progress and full size",
+               progress_met, insert_met);
+      $display("wt_formal_tb: relocation model, %0d inserts left out a word the chain held",
+               pair_skips);
       if (hit_checks == 0 || miss_checks == 0 || chains == 0 || chain_hits == 0 || later_hits == 0
           || pair_chains == 0 || pair_chain_hits == 0 || pair_later_hits == 0
+          || progress_met == 0 || insert_met == 0 || pair_skips == 0
           || completions == 0 || tracked_outs == 0
           || host_tracked == 0 || queue_tracked == 0 || pending_live == 0 || cmd_tracked == 0) begin
         $fatal(1, "wt_formal_tb: a property was never exercised");
