@@ -6,15 +6,15 @@ FORMAL_SBY ?= sby
 # job name, sby file and task, longest first
 FORMAL_JOBS := \
     cuckoo_reach:wt_cuckoo:reach \
+    cuckoo_insert_bound:wt_cuckoo:insert_bound \
     host_cmd_order:wt_host_cmd:order \
     pending_owner:wt_pending:owner \
     cuckoo_progress:wt_cuckoo:progress \
-    cuckoo_insert_bound:wt_cuckoo:insert_bound \
-    cuckoo_insert_reach:wt_cuckoo:insert_reach \
     synack_queue_order:wt_synack_queue:order \
     cuckoo_contents:wt_cuckoo:contents \
     cuckoo_control:wt_cuckoo:control \
     host_fifo_entry:wt_host_fifo:entry \
+    cuckoo_insert_reach:wt_cuckoo:insert_reach \
     host_fifo_order:wt_host_fifo:order \
     fifo_depth3:wt_fifo:depth3 \
     fifo_depth4:wt_fifo:depth4

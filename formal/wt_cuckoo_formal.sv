@@ -165,6 +165,7 @@ module wt_cuckoo_formal #(
   logic [GROUPS-1:0] engine_holds_word;
   logic engine_skip_insert;
   logic engine_writes_read;
+  logic engine_left_out;
   logic engine_search_true;
   logic engine_past_pair;
   logic [GROUPS-1:0][INDEX_W-1:0] engine_pair;
@@ -248,6 +249,7 @@ module wt_cuckoo_formal #(
       .engine_holds_word (engine_holds_word),
       .engine_skip_insert(engine_skip_insert),
       .engine_writes_read(engine_writes_read),
+      .engine_left_out   (engine_left_out),
       .engine_search_true(engine_search_true),
       .engine_past_pair  (engine_past_pair),
       .engine_pair       (engine_pair),
@@ -1005,9 +1007,13 @@ module wt_cuckoo_formal #(
     end
   end
 
+  // one that completes, and one that left out a word the chain held
   if (INSERT_REACH) begin : g_insert_cover
     always_comb begin
-      if (rst_n) cover (met_chain_done);
+      if (rst_n) begin
+        cover (met_chain_done);
+        cover (engine_left_out);
+      end
     end
   end
 `else
@@ -1236,6 +1242,8 @@ module wt_cuckoo_formal #(
 
   c_insert_meets_chain :
   cover property (@(posedge clk) disable iff (!rst_n) met_chain_done);
+  c_insert_left_out :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_left_out);
 `endif
 
 endmodule

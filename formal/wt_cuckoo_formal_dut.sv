@@ -100,6 +100,7 @@ module wt_cuckoo_formal_dut #(
     output logic [GROUPS-1:0] engine_holds_word,
     output logic engine_skip_insert,
     output logic engine_writes_read,
+    output logic engine_left_out,
     output logic engine_search_true,
     output logic engine_past_pair,
     output logic [GROUPS-1:0][INDEX_W-1:0] engine_pair,
@@ -262,6 +263,7 @@ module wt_cuckoo_formal_dut #(
   assign engine_writes_read = (u_filter.u_command.state != ENGINE_COMMIT)
       || !u_filter.u_command.writes_bank
       || !u_filter.u_command.skip[u_filter.u_command.action_group];
+  assign engine_left_out = u_filter.u_command.commit && (u_filter.u_command.skip != '0);
   assign engine_past_pair = (u_filter.u_command.state >= ENGINE_ISSUE)
       && (u_filter.u_command.state <= ENGINE_RAM);
 
