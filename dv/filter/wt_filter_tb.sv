@@ -215,6 +215,42 @@ module wt_filter_tb #(
   bit service_on;
   longint previous_done;
 
+  // Chain and drain events inside the filter, for the sweeps over a chain's first move and a
+  // drain's start. The ports show neither, so we read them from the filter's own nets.
+  longint probe_cycle = 0;
+  logic [INDEX_W-1:0] started_index;
+  longint first_write_cycle;
+  logic [TAG_W-1:0] probe_tag;
+  longint probe_tag_push;
+  bit probe_tag_put;
+  longint drain_begin_cycle;
+  longint drain_move_cycle;
+  logic [FP_W-1:0] drain_fp;
+  int drain_entry_removals;
+
+  initial
+    forever begin
+    @(posedge clk);
+    probe_cycle++;
+    if (dut.chain_start) begin
+      started_index = dut.chain_placed_index;
+      first_write_cycle = -1;
+    end else if (first_write_cycle < 0 && dut.chain_wr_valid) first_write_cycle = probe_cycle;
+    if (dut.cpl_push && dut.u_command.cpl_data.tag == probe_tag) begin
+      probe_tag_push = probe_cycle;
+      probe_tag_put  = dut.stash_put;
+    end
+    if (dut.drain_begin && drain_begin_cycle < 0) drain_begin_cycle = probe_cycle;
+    if (drain_begin_cycle >= 0 && drain_move_cycle < 0 && probe_cycle == drain_begin_cycle + 1) begin
+      drain_fp = dut.u_chain.drain_fp;
+    end
+    if (drain_move_cycle < 0 && (dut.chain_drain_start || dut.chain_drain_place))
+      drain_move_cycle = probe_cycle;
+    if (dut.entry_remove && dut.chain_busy && dut.u_chain.draining
+        && dut.entry_sel == dut.chain_drain_sel)
+      drain_entry_removals++;
+    end
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -2291,6 +2327,203 @@ module wt_filter_tb #(
     end
   endtask
 
+  // A second insert into a bucket that shares its bank word with a bucket of the full square, its
+  // other bucket full, at every offset over the first moves of the chain of x. The lookups take no
+  // bank, hold the banks of the pair of x in runs of two cycles, or check every flow in turn. When
+  // the second insert goes to the sibling of the bucket x was written into and completes before
+  // the chain's first write, that word cannot be held, so it must take the free slot there.
+  task automatic test_insert_sibling_chain();
+    wt_square square = new();
+    flow_t flows[$];
+    flow_t absent[$];
+    logic [INDEX_W-1:0] corner[4];
+    int into_bucket = 0;
+    int into_stash = 0;
+    int before_move = 0;
+    ready_percent = 100;
+    if (!build_distinct_square(square, 1)) begin
+      board.fail("no square of distinct flows on separate banks for this configuration");
+      return;
+    end
+    square_flows(square, flows);
+    corner[0] = board.ordered.mask(square.x.index);
+    corner[1] = board.ordered.other(corner[0], square.x.fp);
+    corner[2] = board.ordered.other(corner[0], square.filler[0].fp);
+    corner[3] = board.ordered.other(corner[1], square.filler[2*SLOTS].fp);
+    if (!pair_flows(corner[0], corner[1], 2, flows, absent)) begin
+      board.fail("no absent flows for the pair of x");
+      return;
+    end
+
+    for (int k = 0; k < 4; k++) begin
+      logic [INDEX_W-1:0] sibling = corner[k] ^ INDEX_W'(8);
+      flow_t second[$];
+      flow_t all[$];
+      bit clash = 0;
+      foreach (corner[n]) if (corner[n] == sibling) clash = 1;
+      if (clash) continue;
+      // the other bucket of the second insert is a full corner of the other group
+      // corners 0 and 3 sit in group 0, corners 1 and 2 in group 1
+      if (!pair_flows(sibling, corner[(k==0||k==3)?1:0], 1, flows, second) &&
+          !pair_flows(sibling, corner[(k==0||k==3)?2:3], 1, flows, second)) begin
+        board.fail($sformatf("no flow for the pair of the sibling of corner %0d", k));
+        continue;
+      end
+      all = flows;
+      all.push_back(second[0]);
+      for (int mode = 0; mode < 3; mode++) begin
+        for (int offset = 0; offset < MOVE_WINDOW; offset++) begin
+          restart();
+          lookup_mode = LOOKUP_NONE;
+          foreach (square.filler[n]) issue(OP_INSERT, square.filler[n], 1, STATUS_DONE);
+          wait_idle();
+          hold_flows = absent;
+          hold_run = 2;
+          hold_count = 0;
+          hold_position = 0;
+          watched = all;
+          if (mode == 1) lookup_mode = LOOKUP_HOLD;
+          if (mode == 2) lookup_mode = LOOKUP_WATCHED;
+          start_chain(square);
+          probe_tag = next_tag;
+          probe_tag_push = -1;
+          repeat (offset) @(posedge clk);
+          issue(OP_INSERT, second[0], 1, STATUS_DONE);
+          wait_done();
+          if (probe_tag_put) into_stash++;
+          else into_bucket++;
+          if ((sibling ^ INDEX_W'(8)) == board.ordered.mask(started_index)
+              && (first_write_cycle < 0 || first_write_cycle > probe_tag_push)) begin
+            before_move++;
+            if (probe_tag_put)
+              board.fail($sformatf(
+                         "corner %0d mode %0d offset %0d: the second insert took the stash before the first move",
+                         k,
+                         mode,
+                         offset
+                         ));
+          end
+          lookup_mode = LOOKUP_WATCHED;
+          wait_quiet(8 * CFG.max_relocations);
+          empty_flows(all, $sformatf("corner %0d mode %0d offset %0d", k, mode, offset));
+        end
+      end
+    end
+    if (before_move == 0)
+      board.fail("no second insert reached the sibling of the first write before the first move");
+    $display("MEASURE insert sibling chain: %0d into a bucket, %0d into the stash, %0d before the first move",
+             into_bucket, into_stash, before_move);
+  endtask
+
+  // A drain of a stash entry whose flow has no other copy, with both buckets of its pair full,
+  // and a delete of that flow at every offset across the drain's start. The chain of x through a
+  // full square parks a victim, and the drain of that entry follows as the chain ends. A first run
+  // of each mode finds the drain's start, its first move and its flow, and every later run repeats
+  // it from reset with the delete at one offset. The lookups take no bank, or take the banks of
+  // the drained flow's pair in runs of two cycles. The flow must miss afterwards, and the model
+  // accounts for every copy.
+  task automatic test_delete_drained_entry();
+    wt_square square = new();
+    flow_t flows[$];
+    flow_t near[$];
+    ready_percent = 100;
+    if (!build_distinct_square(square, 1)) begin
+      board.fail("no square of distinct flows on separate banks for this configuration");
+      return;
+    end
+    square_flows(square, flows);
+
+    for (int mode = 0; mode < 2; mode++) begin
+      longint start;
+      longint begin_offset;
+      longint move_offset;
+      flow_t target;
+      int removals = drain_entry_removals;
+
+      // timing run
+      restart();
+      lookup_mode = LOOKUP_NONE;
+      foreach (square.filler[n]) issue(OP_INSERT, square.filler[n], 1, STATUS_DONE);
+      wait_idle();
+      hold_flows = near;
+      hold_run = 2;
+      hold_count = 0;
+      hold_position = 0;
+      if (mode == 1) lookup_mode = LOOKUP_HOLD;
+      drain_begin_cycle = -1;
+      drain_move_cycle = -1;
+      start = probe_cycle;
+      issue(OP_INSERT, square.x, 1, STATUS_DONE);
+      for (int n = 0; n < 8000 && drain_move_cycle < 0; n++) @(posedge clk);
+      if (drain_move_cycle < 0) begin
+        board.fail($sformatf("mode %0d: no drain moved", mode));
+        return;
+      end
+      begin_offset = drain_begin_cycle - start;
+      move_offset = drain_move_cycle - start;
+      target.fp = '0;
+      foreach (flows[n]) if (flows[n].fp == drain_fp) target = flows[n];
+      if (target.fp == '0) begin
+        board.fail($sformatf("mode %0d: the drained entry holds no flow of the square", mode));
+        return;
+      end
+      lookup_mode = LOOKUP_NONE;
+      empty_flows(flows, $sformatf("mode %0d timing run", mode));
+
+      // Lookups for the next mode read the word of each bucket of the drained flow through the
+      // bucket beside it, which no flow of the square uses.
+      if (mode == 0) begin
+        logic [INDEX_W-1:0] first = board.ordered.mask(target.index);
+        logic [INDEX_W-1:0] second = board.ordered.other(first, target.fp);
+        logic [FP_W-1:0] fp;
+        fp = fp_to_bank(first ^ INDEX_W'(8), second[BANK_SEL_W-1:0], second);
+        if (fp != '0) near.push_back(make_flow(first ^ INDEX_W'(8), fp));
+        fp = fp_to_bank(second ^ INDEX_W'(8), first[BANK_SEL_W-1:0], first);
+        if (fp != '0) near.push_back(make_flow(second ^ INDEX_W'(8), fp));
+        if (near.size() == 0) begin
+          board.fail("no lookup flow on the banks of the drained flow");
+          return;
+        end
+      end
+
+      for (longint offset = begin_offset - 8; offset <= move_offset + 4; offset++) begin
+        restart();
+        lookup_mode = LOOKUP_NONE;
+        foreach (square.filler[n]) issue(OP_INSERT, square.filler[n], 1, STATUS_DONE);
+        wait_idle();
+        hold_count = 0;
+        hold_position = 0;
+        if (mode == 1) lookup_mode = LOOKUP_HOLD;
+        start = probe_cycle;
+        issue(OP_INSERT, square.x, 1, STATUS_DONE);
+        while (probe_cycle < start + offset) @(posedge clk);
+        issue(OP_DELETE, target, 1, STATUS_DONE);
+        wait_done();
+
+        // the flow must miss from here on while the filter settles
+        hold_flows = '{target};
+        hold_run = 1;
+        hold_count = 0;
+        hold_position = 0;
+        lookup_mode = LOOKUP_HOLD;
+        repeat (12 * CFG.max_relocations) @(posedge clk);
+        hold_flows = near;
+        hold_run = 2;
+        lookup_mode = LOOKUP_NONE;
+        wait_quiet(8 * CFG.max_relocations);
+        if (int'(status.occupancy) != flows.size() - 1)
+          board.fail($sformatf("mode %0d offset %0d: occupancy %0d, expected %0d", mode, offset,
+                               status.occupancy, flows.size() - 1));
+        empty_flows(flows, $sformatf("mode %0d offset %0d", mode, offset));
+      end
+      if (drain_entry_removals == removals)
+        board.fail($sformatf("mode %0d: no delete removed the entry of a drain before its first move",
+                             mode));
+      $display("MEASURE delete drained entry mode %0d: drain start %0d, first move %0d, %0d removals before the first move",
+               mode, begin_offset, move_offset, drain_entry_removals - removals);
+    end
+  endtask
+
   task automatic flows_left(flow_t flows[$], int deleted, wt_square square, int delay);
     flow_t left[$] = flows;
     left.delete(deleted);
@@ -2395,6 +2628,8 @@ module wt_filter_tb #(
       "insert_chain_group": test_insert_chain_group();
       "insert_wait": test_insert_wait();
       "delete_held_victim": test_delete_held_victim();
+      "insert_sibling_chain": test_insert_sibling_chain();
+      "delete_drained_entry": test_delete_drained_entry();
       default: board.fail({"unknown test ", test_name});
     endcase
     wait_quiet();
