@@ -880,31 +880,51 @@ last victim there if it finds no free slot. One chain runs at a time. An
 insert that finds both buckets full and no free stash entry (every entry
 used or reserved) fails with status full and changes nothing.
 
-An insert never waits for a running chain, drains included. The chain holds
-the bank word of the bucket its victim moves into, from its read until its
-move, and keeps the word it wrote last until its next move. A drain holds
-both words of its entry's pair until its first move. A bank word holds two
-buckets (indexes that differ only in bit 3). An insert counts a bucket whose
-word the chain holds as full and does not read it. It writes into a bucket
-it counts free if one has room. Otherwise, when a chain runs or it counted a
-held bucket as full, it puts its fingerprint into a free stash entry and
-completes done, and a later drain moves it into the buckets. It moves no
-victim after counting a held bucket as full. Seen from the ports, an insert
-made while a chain runs may therefore take the stash, or fail with status
-full when no stash entry is free, although one of its buckets has room,
-when that bucket shares a word with a bucket of the chain's current or
-previous move or of a drained entry's pair.
+Once the filter has taken an insert, the insert never waits for a running
+chain, drains included. Before the filter takes it, it can wait for the
+drain turn described below. A bank word holds two buckets (indexes that
+differ only in bit 3), and the chain holds some words:
+
+* the word of every bucket it reads, from the grant of that read until the
+  write of that move,
+* the word it wrote last, until its next write,
+* for a drain, both words of its entry's pair, from their read until its
+  first move.
+
+A chain that places its victim, parks, or loses its victim to a delete or
+flush holds nothing from that edge on. Before its first move a chain holds
+only the word of its first read, which lies in the other bank group from
+the bucket the starting insert wrote, and it never writes that insert's
+word from a copy of its own.
+
+An insert looks at the held words in the cycle its reads are granted. It
+counts a bucket whose word the chain holds as full and does not read it. It
+writes into a bucket it counts free if one has room. Otherwise it puts its
+fingerprint into a free stash entry and completes done when it counted a
+held bucket as full, or when a chain runs in the cycle its words arrive
+(three cycles after the grant), and a later drain moves the fingerprint
+into the buckets. A chain that ends before that cycle does not count, and
+from that cycle until the insert's write no chain ends or starts. Only an
+insert that read both buckets full and met no running chain moves a victim.
+Seen from the ports, an insert made while a chain runs may therefore take
+the stash, or fail with status full when no stash entry is free, although
+one of its buckets has room, when that bucket shares a word with a bucket
+of the chain's current or previous move or of a drained entry's pair.
 
 A drain is a chain that starts from a stash entry and moves it back into
-the buckets. It takes the entry out of the stash with its first move and,
-if it ends without a free slot, parks the fingerprint it then carries in
-that entry, so ``STASH_COUNT`` is one lower while a drain runs. Drains start
-only while the filter has no command in progress. One starts whenever no
-command is waiting. In addition, every command taken owes the stash one
-drain. When the filter is ready for its next command and the stash holds 8
-or more entries (the drain level), it lets the running chain end, runs one
-drain to its end and only then takes the next command, whether or not that
-drain found a free slot. While a command waits for it, such a drain makes
+the buckets. It takes the entry out of the stash with its first move and
+keeps it reserved until it ends, parking there the fingerprint it then
+carries if it finds no free slot. It reserves no other entry.
+``STASH_COUNT`` counts used entries only, so it counts a drain's entry
+until the drain's first move and not from then until the drain ends. A
+delete that removes the entry of a drain before its first move ends the
+drain, which then writes nothing. Drains start only while the filter has no
+command in progress. One starts whenever no command is waiting. In
+addition, every command taken owes the stash one drain. When the filter is
+ready for its next command and ``STASH_COUNT`` is 8 or more (the drain
+level) in that cycle, it lets the running chain end, runs one drain to its
+end and only then takes the next command, whether or not that drain found a
+free slot. While a command waits for it, such a drain makes
 at most 8 moves and then parks. For example, back-to-back inserts near 95%
 occupancy alternate with drains once the stash holds 8 entries, so the
 stash stays close to 8 instead of filling up under the inserts' own
@@ -1364,7 +1384,8 @@ Where requests meet
      - In command order. A delete that arrives while the same flow's
        insert is still relocating, or while its fingerprint waits in the
        stash, removes the copy wherever it is, from a bucket, the stash or
-       the victim register. Removing the victim ends the chain. A delete
+       the victim register. Removing the victim ends the chain, and
+       removing the entry of a drain before its first move ends the drain. A delete
        or flush reaches a bank word whose write has been granted only after
        that write, and never cancels it.
    * - Commands among themselves
@@ -1372,16 +1393,23 @@ Where requests meet
        chain, waits for the steps in flight, clears everything, completes,
        and only then lets the next command start.
    * - Insert and a running chain
-     - The insert never waits for the chain. A bucket in a bank word the
-       chain holds counts as full and is not read. With both buckets full
-       it stores its fingerprint in a free stash entry and completes done,
-       or completes full when no entry is free. Its own reads wait only for
-       lookups and for the chain's bank accesses of the same cycles, within
-       the 6N + 30 cycles given above.
+     - Once taken, the insert never waits for the chain to end, but it can
+       wait for the drain turn before it is taken. A bucket in a bank word
+       the chain holds in the insert's read cycle counts as full and is not
+       read. With both buckets counted full it stores its fingerprint in a
+       free stash entry and completes done, or completes full when no entry
+       is free. Its reads wait for lookups, for a chain read requested in
+       the same bank group (a move requests both groups in the cycle it
+       decides) and for a chain write to the same bank. While no lookup
+       reads a bank, the chain
+       holds the insert's reads off at most two cycles at a time. Under
+       runs of lookups the chain's requests can take every cycle the
+       lookups leave free, and the insert then completes within the command
+       bound only.
    * - Commands and stash drains
-     - A drain never starts while a command is in progress. With 8 or more
-       entries in the stash when the filter is ready for its next command,
-       that command is taken only after a drain has ended since the
+     - A drain never starts while a command is in progress. With
+       ``STASH_COUNT`` at 8 or more when the filter is ready for its next
+       command, that command is taken only after a drain has ended since the
        previous command was taken.
    * - Flow-key commit and commands
      - The flush it places runs after the commands accepted before the
