@@ -227,28 +227,40 @@ module wt_filter_tb #(
   longint drain_move_cycle;
   logic [FP_W-1:0] drain_fp;
   int drain_entry_removals;
+  longint park_cycle;
+  bit probe_tag_running;
+  bit probe_tag_skipped;
+  bit probe_tag_granted_running;
 
   initial
     forever begin
-    @(posedge clk);
-    probe_cycle++;
-    if (dut.chain_start) begin
-      started_index = dut.chain_placed_index;
-      first_write_cycle = -1;
-    end else if (first_write_cycle < 0 && dut.chain_wr_valid) first_write_cycle = probe_cycle;
-    if (dut.cpl_push && dut.u_command.cpl_data.tag == probe_tag) begin
-      probe_tag_push = probe_cycle;
-      probe_tag_put  = dut.stash_put;
-    end
-    if (dut.drain_begin && drain_begin_cycle < 0) drain_begin_cycle = probe_cycle;
-    if (drain_begin_cycle >= 0 && drain_move_cycle < 0 && probe_cycle == drain_begin_cycle + 1) begin
-      drain_fp = dut.u_chain.drain_fp;
-    end
-    if (drain_move_cycle < 0 && (dut.chain_drain_start || dut.chain_drain_place))
-      drain_move_cycle = probe_cycle;
-    if (dut.entry_remove && dut.chain_busy && dut.u_chain.draining
+      @(posedge clk);
+      probe_cycle++;
+      if (dut.chain_start) begin
+        started_index = dut.chain_placed_index;
+        first_write_cycle = -1;
+      end else if (first_write_cycle < 0 && dut.chain_wr_valid) first_write_cycle = probe_cycle;
+      if (dut.cpl_push && dut.u_command.cpl_data.tag == probe_tag) begin
+        probe_tag_push = probe_cycle;
+        probe_tag_put  = dut.stash_put;
+      end
+      if (dut.u_command.current.tag == probe_tag && dut.u_command.state == 4
+        && dut.u_command.issue_go)
+        probe_tag_granted_running = dut.chain_busy;
+      if (dut.u_command.current.tag == probe_tag && dut.u_command.state == 5) begin
+        probe_tag_running = dut.chain_busy;
+        probe_tag_skipped = (dut.u_command.skip != '0);
+      end
+      if (dut.chain_park && park_cycle < 0) park_cycle = probe_cycle;
+      if (dut.drain_begin && drain_begin_cycle < 0) drain_begin_cycle = probe_cycle;
+      if (drain_begin_cycle >= 0 && drain_move_cycle < 0 && probe_cycle == drain_begin_cycle + 1) begin
+        drain_fp = dut.u_chain.drain_fp;
+      end
+      if (drain_move_cycle < 0 && (dut.chain_drain_start || dut.chain_drain_place))
+        drain_move_cycle = probe_cycle;
+      if (dut.entry_remove && dut.chain_busy && dut.u_chain.draining
         && dut.entry_sel == dut.chain_drain_sel)
-      drain_entry_removals++;
+        drain_entry_removals++;
     end
 
   initial clk = 1'b0;
@@ -2364,8 +2376,11 @@ module wt_filter_tb #(
       if (clash) continue;
       // the other bucket of the second insert is a full corner of the other group
       // corners 0 and 3 sit in group 0, corners 1 and 2 in group 1
-      if (!pair_flows(sibling, corner[(k==0||k==3)?1:0], 1, flows, second) &&
-          !pair_flows(sibling, corner[(k==0||k==3)?2:3], 1, flows, second)) begin
+      if (!pair_flows(
+              sibling, corner[(k==0||k==3)?1 : 0], 1, flows, second
+          ) && !pair_flows(
+              sibling, corner[(k==0||k==3)?2 : 3], 1, flows, second
+          )) begin
         board.fail($sformatf("no flow for the pair of the sibling of corner %0d", k));
         continue;
       end
@@ -2392,8 +2407,9 @@ module wt_filter_tb #(
           wait_done();
           if (probe_tag_put) into_stash++;
           else into_bucket++;
-          if ((sibling ^ INDEX_W'(8)) == board.ordered.mask(started_index)
-              && (first_write_cycle < 0 || first_write_cycle > probe_tag_push)) begin
+          if ((sibling ^ INDEX_W'(8)) == board.ordered.mask(
+                  started_index
+              ) && (first_write_cycle < 0 || first_write_cycle > probe_tag_push)) begin
             before_move++;
             if (probe_tag_put)
               board.fail($sformatf(
@@ -2411,8 +2427,9 @@ module wt_filter_tb #(
     end
     if (before_move == 0)
       board.fail("no second insert reached the sibling of the first write before the first move");
-    $display("MEASURE insert sibling chain: %0d into a bucket, %0d into the stash, %0d before the first move",
-             into_bucket, into_stash, before_move);
+    $display(
+        "MEASURE insert sibling chain: %0d into a bucket, %0d into the stash, %0d before the first move",
+        into_bucket, into_stash, before_move);
   endtask
 
   // A drain of a stash entry whose flow has no other copy, with both buckets of its pair full,
@@ -2512,16 +2529,182 @@ module wt_filter_tb #(
         lookup_mode = LOOKUP_NONE;
         wait_quiet(8 * CFG.max_relocations);
         if (int'(status.occupancy) != flows.size() - 1)
-          board.fail($sformatf("mode %0d offset %0d: occupancy %0d, expected %0d", mode, offset,
-                               status.occupancy, flows.size() - 1));
+          board.fail($sformatf(
+                     "mode %0d offset %0d: occupancy %0d, expected %0d",
+                     mode,
+                     offset,
+                     status.occupancy,
+                     flows.size() - 1
+                     ));
         empty_flows(flows, $sformatf("mode %0d offset %0d", mode, offset));
       end
       if (drain_entry_removals == removals)
-        board.fail($sformatf("mode %0d: no delete removed the entry of a drain before its first move",
-                             mode));
-      $display("MEASURE delete drained entry mode %0d: drain start %0d, first move %0d, %0d removals before the first move",
-               mode, begin_offset, move_offset, drain_entry_removals - removals);
+        board.fail($sformatf(
+                   "mode %0d: no delete removed the entry of a drain before its first move", mode));
+      $display(
+          "MEASURE delete drained entry mode %0d: drain start %0d, first move %0d, %0d removals before the first move",
+          mode, begin_offset, move_offset, drain_entry_removals - removals);
     end
+  endtask
+
+  // y, whose buckets are both full, at every offset across the end of the chain of x, which parks.
+  // The specification counts the chain as running when it runs in the cycle y's words arrive,
+  // which the command engine's data state marks. y must take the stash exactly then or after
+  // counting a held bucket as full, and must start a chain of its own otherwise.
+  task automatic test_insert_chain_end();
+    wt_square square = new();
+    flow_t flows[$];
+    longint start;
+    longint park_offset;
+    int into_stash = 0;
+    int into_chain = 0;
+    int ended_between = 0;
+    ready_percent = 100;
+    if (!build_distinct_square(square, 1)) begin
+      board.fail("no square of distinct flows on separate banks for this configuration");
+      return;
+    end
+    square_flows(square, flows);
+    flows.push_back(square.y);
+
+    // timing run
+    restart();
+    lookup_mode = LOOKUP_NONE;
+    foreach (square.filler[n]) issue(OP_INSERT, square.filler[n], 1, STATUS_DONE);
+    wait_idle();
+    park_cycle = -1;
+    start = probe_cycle;
+    issue(OP_INSERT, square.x, 1, STATUS_DONE);
+    for (int n = 0; n < 8000 && park_cycle < 0; n++) @(posedge clk);
+    if (park_cycle < 0) begin
+      board.fail("the chain of x never parked");
+      return;
+    end
+    park_offset = park_cycle - start;
+    void'(flows.pop_back());
+    empty_flows(flows, "timing run");
+    flows.push_back(square.y);
+
+    for (longint offset = park_offset - 24; offset <= park_offset + 8; offset++) begin
+      restart();
+      lookup_mode = LOOKUP_NONE;
+      foreach (square.filler[n]) issue(OP_INSERT, square.filler[n], 1, STATUS_DONE);
+      wait_idle();
+      start = probe_cycle;
+      issue(OP_INSERT, square.x, 1, STATUS_DONE);
+      while (probe_cycle < start + offset) @(posedge clk);
+      probe_tag = next_tag;
+      probe_tag_push = -1;
+      probe_tag_running = 0;
+      probe_tag_skipped = 0;
+      probe_tag_granted_running = 0;
+      issue(OP_INSERT, square.y, 1, STATUS_DONE);
+      wait_done();
+      if (probe_tag_granted_running && !probe_tag_running) ended_between++;
+      if (probe_tag_put) into_stash++;
+      else into_chain++;
+      if (probe_tag_put != (probe_tag_running || probe_tag_skipped))
+        board.fail($sformatf(
+                   "offset %0d: y %s the stash, chain running %0d and held bucket %0d as its words arrived",
+                   offset,
+                   probe_tag_put ? "took" : "did not take",
+                   probe_tag_running,
+                   probe_tag_skipped
+                   ));
+      lookup_mode = LOOKUP_WATCHED;
+      watched = flows;
+      wait_quiet(16 * CFG.max_relocations);
+      empty_flows(flows, $sformatf("offset %0d", offset));
+    end
+    if (into_stash == 0 || into_chain == 0)
+      board.fail($sformatf(
+                 "the offsets did not cross the end of the chain (%0d into the stash, %0d new chains)",
+                 into_stash,
+                 into_chain
+                 ));
+    $display(
+        "MEASURE insert chain end: park at %0d, %0d into the stash, %0d new chains, %0d chains ended between the grant and the words",
+        park_offset, into_stash, into_chain, ended_between);
+  endtask
+
+  // A chain that bounces between a and a', both full of copies of one flow, and an insert y right
+  // behind the insert that starts it. Lookups of two flows that read a bank of y in group 0 and
+  // the bank of a' come in runs of 5 cycles and one free cycle (N = 5), at each of the six phases.
+  // The chain's requests can take every free cycle, so y is held to the command bound only, counted
+  // from the completion of the insert ahead of it, and we report how that compares with 6N + 30.
+  task automatic test_insert_chain_holdoff_phase();
+    logic [INDEX_W-1:0] a;
+    logic [INDEX_W-1:0] partner;
+    logic [BANK_SEL_W-1:0] bank;
+    logic [FP_W-1:0] fp;
+    flow_t copy;
+    flow_t y;
+    flow_t flows[$];
+    longint worst = 0;
+    bit found = 0;
+    int run;
+    if (!$value$plusargs("hold=%d", run)) run = 5;
+    ready_percent = 100;
+    for (int attempt = 0; attempt < 400 && !found; attempt++) begin
+      logic [INDEX_W-1:0] u[3];
+      a = INDEX_W'(rng.below(BUCKETS / 2));
+      copy = make_flow(a, FP_W'(rng.below(4095) + 1));
+      partner = board.ordered.other(a, copy.fp);
+      bank = BANK_SEL_W'(a[BANK_SEL_W-1:0] + BANK_SEL_W'(1 + rng.below(7)));
+      for (int k = 0; k < 3; k++)
+      u[k] = (INDEX_W'(rng.below(BUCKETS / 32)) << 4) | INDEX_W'(bank) | INDEX_W'(8 * rng.below(2));
+      if (u[0] == u[1] || u[2] == u[0] || u[2] == u[1]) continue;
+      hold_flows.delete();
+      for (int k = 0; k < 2; k++) begin
+        fp = fp_to_bank(u[k], partner[BANK_SEL_W-1:0], partner);
+        if (fp != '0) hold_flows.push_back(make_flow(u[k], fp));
+      end
+      y = make_flow(u[2], FP_W'(rng.below(4095) + 1));
+      found = (hold_flows.size() == 2) &&
+          ((board.ordered.other(y.index, y.fp) & ~INDEX_W'(8)) != (partner & ~INDEX_W'(8)));
+    end
+    if (!found) begin
+      board.fail("no chain pair, lookup flows and insert for this configuration");
+      return;
+    end
+    for (int k = 0; k <= 2 * SLOTS; k++) flows.push_back(copy);
+    flows.push_back(y);
+
+    for (int phase = 0; phase <= run; phase++) begin
+      longint completions;
+      longint first_done;
+      longint waited;
+      restart();
+      lookup_mode = LOOKUP_NONE;
+      for (int k = 0; k < 2 * SLOTS; k++) issue(OP_INSERT, copy, 1, STATUS_DONE);
+      wait_idle();
+      hold_run = run;
+      hold_count = phase;
+      hold_position = 0;
+      lookup_mode = LOOKUP_HOLD;
+      repeat (12) @(posedge clk);
+      completions = board.completions;
+      issue(OP_INSERT, copy, 1, STATUS_DONE);
+      issue(OP_INSERT, y, 1, STATUS_DONE);
+      do @(posedge clk); while (board.completions == completions);
+      first_done = previous_done;
+      wait_done();
+      waited = previous_done - first_done;
+      if (waited > worst) worst = waited;
+      if (waited > command_bound(run))
+        board.fail(
+            $sformatf(
+            "phase %0d: y took %0d cycles, command bound %0d", phase, waited, command_bound(run)));
+      $display(
+          "MEASURE insert chain holdoff phase %0d: y completed %0d cycles after the insert ahead of it",
+          phase, waited);
+      lookup_mode = LOOKUP_NONE;
+      wait_quiet(16 * CFG.max_relocations);
+      empty_flows(flows, $sformatf("phase %0d", phase));
+    end
+    $display(
+        "MEASURE insert chain holdoff: N = %0d, longest %0d cycles, 6N + 30 = %0d, command bound %0d",
+        run, worst, 6 * run + 30, command_bound(run));
   endtask
 
   task automatic flows_left(flow_t flows[$], int deleted, wt_square square, int delay);
@@ -2630,6 +2813,8 @@ module wt_filter_tb #(
       "delete_held_victim": test_delete_held_victim();
       "insert_sibling_chain": test_insert_sibling_chain();
       "delete_drained_entry": test_delete_drained_entry();
+      "insert_chain_end": test_insert_chain_end();
+      "insert_chain_holdoff_phase": test_insert_chain_holdoff_phase();
       default: board.fail({"unknown test ", test_name});
     endcase
     wait_quiet();
