@@ -420,9 +420,8 @@ README's known issues.
      - high
      - An insert that meets a running chain puts its fingerprint into a
        free stash entry and completes. A drain places it later.
-     - ``filter_insert_meets_chain_*`` (a known issue: such an insert still
-       waits when the chain keeps a word of its pair),
-       ``top_measure_command_wait``
+     - ``filter_insert_meets_chain_*``, ``filter_insert_chain_group_*``,
+       ``top_insert_chain_group``, ``top_measure_command_wait``
        (worst and mean command wait at 95% occupancy under a lookup flood
        with back-to-back inserts), ``filter_insert_wait_*_full``,
        ``top_measure_fill_fp`` and ``top_measure_flood``.
@@ -558,3 +557,103 @@ README's known issues.
        0xFFFF, and a SYN whose checksum fails is never answered.
      - ``top_checksums``, ``top_cases``, ``top_straddle`` and
        ``parser_fragments``.
+
+Review of the insert that never waits for a chain
+-------------------------------------------------
+
+The change that lets an insert count a bucket held by a running chain as
+full was reviewed in the changed sections of the specification and the
+design notes, working each case by hand. The rows were then answered from
+the RTL. Rows R1 to R3 and R5 changed only the specification's wording.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - Runs of five one-beat frames and one idle cycle, on two flows that
+       read a bank of an insert and a bank of every move of a chain,
+       leave every free cycle to the chain's requests. The insert then
+       waits for most of the chain, past the 6N + 30 cycles the
+       specification gave its own reads.
+     - low
+     - The specification no longer gives the insert's reads their own
+       share under lookup runs. A move also requests both bank groups in
+       the cycle it decides, so a limit of N = 4 does not save it either.
+       While no lookup reads a bank, the chain holds an insert's reads off
+       at most two cycles at a time, and under lookup runs the insert
+       completes within the command bound.
+     - ``filter_insert_chain_holdoff_phase_*`` (the case at every phase,
+       checked against the command bound, with waits of 205 cycles at
+       N = 5 and 330 at N = 4 at full size),
+       ``filter_insert_meets_chain_*`` (30 cycles with no lookup on the
+       insert's banks), the assertion ``a_insert_no_chain_wait`` in every
+       filter test, and ``filter_insert_wait_*``.
+   * - R2
+     - "An insert never waits for a running chain" contradicted the drain
+       turn, which holds an insert back until the chain ends and a drain
+       has run.
+     - low
+     - The rule applies once the filter has taken the insert. Before
+       that, it can wait for the drain turn.
+     - ``filter_drain_turn_*`` and the drain-turn check of every filter
+       test.
+   * - R3
+     - An insert that read both buckets full while a chain ran, where the
+       chain ended before the insert decided, could go to the stash or
+       start a chain by the text.
+     - low
+     - A chain counts as running when it runs in the cycle the insert's
+       words arrive. From that cycle until the insert's write no chain
+       ends or starts.
+     - ``filter_insert_chain_end_*`` (the insert at every offset across
+       the end of a chain, checked against that cycle).
+   * - R4
+     - The held words were not fully defined. If a chain's first move
+       could turn back into the bucket the starting insert wrote, from a
+       copy of that word, it would overwrite an insert into the other
+       bucket of the same word, a false negative.
+     - medium
+     - Not exposed. A chain turns back only after its first move, into
+       the word it wrote itself, and before its first move it holds only
+       the word of its first read, in the other bank group. The
+       specification now lists the held words, their release when the
+       chain ends, and the cycle in which an insert looks at them.
+     - ``filter_insert_sibling_chain_*`` (an insert into the other bucket
+       of each word of a chain's square at every offset over its first
+       moves, with and without lookups).
+   * - R5
+     - "``STASH_COUNT`` is one lower while a drain runs" did not say from
+       which move, and the drain level did not say what it counts.
+     - low
+     - A drain keeps its entry reserved from its first move and reserves
+       no other. ``STASH_COUNT`` counts used entries only, and the drain
+       level compares it with 8 in the cycle the filter is ready for its
+       next command.
+     - ``filter_drain_turn_*`` and the drain-turn check of every filter
+       test. No test sets up an idle drain past its first move at the
+       drain level.
+   * - R6
+     - The release notes and row 15 still listed the insert that meets a
+       chain as a known issue, and this change had no review rows.
+     - low
+     - Row 15 and this section are brought in line. The README's known
+       issues list the same tests as the known-issues list of the test
+       suite.
+     - ``filter_insert_meets_chain_*`` pass and are not known issues.
+   * - R7
+     - A delete of a flow whose only copy is the stash entry of a drain
+       that has not yet moved removes the entry. If the drain then moved
+       its own copy into a bucket, the flow would hit after its delete.
+     - high if exposed
+     - Not exposed. Removing a drain's entry before its first move ends the
+       drain, which then writes nothing, and the removal happens while the
+       command engine holds chain commits off. The specification now says
+       so.
+     - ``filter_delete_drained_entry_*`` (the delete at every offset across
+       the drain's start, with and without lookups on the flow's banks).
