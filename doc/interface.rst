@@ -891,8 +891,8 @@ differ only in bit 3), and the chain holds some words:
 * for a drain, both words of its entry's pair, from their read until its
   first move.
 
-A chain that places its victim, parks, or loses its victim to a delete or
-flush holds nothing from that edge on. Before its first move a chain holds
+A chain that places its victim, parks, or loses its victim or its entry to
+a delete or flush holds nothing from that edge on. Before its first move a chain holds
 only the word of its first read, which lies in the other bank group from
 the bucket the starting insert wrote, and it never writes that insert's
 word from a copy of its own.
@@ -1385,9 +1385,9 @@ Where requests meet
        insert is still relocating, or while its fingerprint waits in the
        stash, removes the copy wherever it is, from a bucket, the stash or
        the victim register. Removing the victim ends the chain, and
-       removing the entry of a drain before its first move ends the drain. A delete
-       or flush reaches a bank word whose write has been granted only after
-       that write, and never cancels it.
+       removing the entry of a drain before its first move ends the drain.
+       A delete or flush reaches a bank word whose write has been granted
+       only after that write, and never cancels it.
    * - Commands among themselves
      - In order, as if one at a time. A flush is a barrier: it ends any
        chain, waits for the steps in flight, clears everything, completes,
@@ -1401,11 +1401,10 @@ Where requests meet
        is free. Its reads wait for lookups, for a chain read requested in
        the same bank group (a move requests both groups in the cycle it
        decides) and for a chain write to the same bank. While no lookup
-       reads a bank, the chain
-       holds the insert's reads off at most two cycles at a time. Under
-       runs of lookups the chain's requests can take every cycle the
-       lookups leave free, and the insert then completes within the command
-       bound only.
+       reads a bank, the chain holds the insert's reads off at most two
+       cycles at a time. Under runs of lookups the chain's requests can
+       take every cycle the lookups leave free, and the insert then
+       completes within the command bound only.
    * - Commands and stash drains
      - A drain never starts while a command is in progress. With
        ``STASH_COUNT`` at 8 or more when the filter is ready for its next
