@@ -587,7 +587,8 @@ the RTL. Rows R1 to R3 and R5 changed only the specification's wording.
        the cycle it decides, so a limit of N = 4 does not save it either.
        While no lookup reads a bank, the chain holds an insert's reads off
        at most two cycles at a time, and under lookup runs the insert
-       completes within the command bound.
+       completes within the command bound. The wait itself stays, and
+       the known issues list it.
      - ``filter_insert_chain_holdoff_phase_*`` (the case at every phase,
        checked against the command bound, with waits of 205 cycles at
        N = 5 and 330 at N = 4 at full size),
