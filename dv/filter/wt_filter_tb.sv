@@ -1657,6 +1657,16 @@ module wt_filter_tb #(
     flows.push_back(square.x);
   endfunction
 
+  // a square of distinct flows on separate banks, and its flows
+  function automatic bit distinct_square_flows(wt_square square, output flow_t flows[$]);
+    if (!build_distinct_square(square, 1)) begin
+      board.fail("no square of distinct flows on separate banks for this configuration");
+      return 0;
+    end
+    square_flows(square, flows);
+    return 1;
+  endfunction
+
   // Every round starts from reset, so the filter makes the same choices and keeps the same timing
   // in every round, and a sweep over flows and offsets meets each move of the chain
   task automatic restart();
@@ -1902,11 +1912,7 @@ module wt_filter_tb #(
       logic [TAG_W-1:0] tag;
       int stash_before;
       bit completed;
-      if (!build_distinct_square(square, 1)) begin
-        board.fail("no square of distinct flows on separate banks for this configuration");
-        return;
-      end
-      square_flows(square, flows);
+      if (!distinct_square_flows(square, flows)) return;
       flows.push_back(square.y);
       first  = board.ordered.mask(square.x.index);
       second = board.ordered.other(first, square.x.fp);
@@ -2170,11 +2176,7 @@ module wt_filter_tb #(
     flow_t absent[$];
     logic [INDEX_W-1:0] first;
     logic [INDEX_W-1:0] second;
-    if (!build_distinct_square(square, 1)) begin
-      board.fail("no square of distinct flows on separate banks for this configuration");
-      return;
-    end
-    square_flows(square, flows);
+    if (!distinct_square_flows(square, flows)) return;
     flows.push_back(square.y);
     first  = board.ordered.mask(square.x.index);
     second = board.ordered.other(first, square.x.fp);
@@ -2353,11 +2355,7 @@ module wt_filter_tb #(
     int into_stash = 0;
     int before_move = 0;
     ready_percent = 100;
-    if (!build_distinct_square(square, 1)) begin
-      board.fail("no square of distinct flows on separate banks for this configuration");
-      return;
-    end
-    square_flows(square, flows);
+    if (!distinct_square_flows(square, flows)) return;
     corner[0] = board.ordered.mask(square.x.index);
     corner[1] = board.ordered.other(corner[0], square.x.fp);
     corner[2] = board.ordered.other(corner[0], square.filler[0].fp);
@@ -2444,11 +2442,7 @@ module wt_filter_tb #(
     flow_t flows[$];
     flow_t near[$];
     ready_percent = 100;
-    if (!build_distinct_square(square, 1)) begin
-      board.fail("no square of distinct flows on separate banks for this configuration");
-      return;
-    end
-    square_flows(square, flows);
+    if (!distinct_square_flows(square, flows)) return;
 
     for (int mode = 0; mode < 2; mode++) begin
       longint start;
@@ -2560,11 +2554,7 @@ module wt_filter_tb #(
     int into_chain = 0;
     int ended_between = 0;
     ready_percent = 100;
-    if (!build_distinct_square(square, 1)) begin
-      board.fail("no square of distinct flows on separate banks for this configuration");
-      return;
-    end
-    square_flows(square, flows);
+    if (!distinct_square_flows(square, flows)) return;
     flows.push_back(square.y);
 
     // timing run
