@@ -158,7 +158,7 @@ revision. `make synth` figures are before placement at the slow corner.
 | Paths from an input port to an output port | none | none | `make synth` |
 | Netlist from X: control outputs known in and after reset, one frame to Host RX in 64 cycles | all known, 64 cycles | pass, 3,000 cycles | `make gl` |
 | Line and branch coverage of `rtl/`, required cover bins | 90%, every bin | COVERAGE_FIGURE | `make coverage-check` |
-| Layout, unit by unit: nets routed, router DRC, worst setup and hold slack at WC and BC | all routed, none, not negative | the cookie engine and the TX arbiter pass, the other units are not finished (layout table below) | `make pnr` |
+| Layout, unit by unit: nets routed, router DRC, worst setup and hold slack at WC and BC | all routed, none, not negative | the cookie engine, the TX arbiter and the SYN-ACK builder pass, the filter's detailed routing runs out of memory, and the other units are not finished (layout table below) | `make pnr` |
 | Top-level test on the netlist | passes | not run on this revision's netlist; `top_smoke`, `top_registers`, `top_epoch`, `top_threshold_grace`, `top_policy_change`, `top_pending` and `top_flow_key` passed on the netlist with the register unit's clock gates and before the filter redesign, the review fixes of the register unit and the MAC TX output stage | `make gl-top` |
 
 Cells per unit from `make synth-units`, which keeps the nine units apart,
@@ -196,25 +196,25 @@ propagated clocks and parasitics from the routed wires.
 
 | Unit | Nets routed | Router DRC | WC setup | WC hold | BC setup | BC hold | Result |
 |---|---|---|---|---|---|---|---|
-| Cookie engine (`wt_cookie`) | 19,033 | 2,768 | +140.7 | +8.5 | +1,113.6 | +1.6 | pass |
+| Cookie engine (`wt_cookie`) | 19,334 of 19,334 | 0 | +140.7 | +8.5 | +1,113.6 | +1.6 | pass |
 | TX arbiter (`wt_tx_arbiter`) | 6,108 of 6,108 | 0 | +504.8 | +22.5 | +740.6 | +6.8 | pass |
-| Flow hasher (`wt_flow_hash`) | 31,992 | 10,398 | | | | | not finished |
-| Parser and realigner (`wt_rx_parser`) | 22,315 | 4,195 | | | | | not run |
+| SYN-ACK builder (`wt_synack`) | 16,281 of 16,281 | 0 | +624.0 | +36.6 | +1,125.9 | +6.4 | pass |
+| Flow hasher (`wt_flow_hash`) | | | | | | | not finished |
+| Parser and realigner (`wt_rx_parser`) | | | | | | | not finished |
 | Verdict (`wt_verdict`) | | | | | | | not finished |
 | Host unit (`wt_host_if`) | | | | | | | not finished |
 | Register unit (`wt_ctrl`) | | | | | | | not run |
-| SYN-ACK builder (`wt_synack`) | | | | | | | not run |
-| Cuckoo filter (`wt_cuckoo_filter`) | | | | | | | not finished |
+| Cuckoo filter (`wt_cuckoo_filter`) | | | | | | | fails, detailed routing out of memory |
 
 The cookie engine ran on the RTL before the SipHash chain module, with the
 configuration before the pin access change described in the design notes
 and before unit layout kept each unit's submodules apart, and it was not
-rerun since. The TX arbiter ran on this revision's RTL, with its MAC TX
-output stage. The known issues give the state of every other unit.
+rerun since. The TX arbiter and the SYN-ACK builder ran on this revision's
+RTL of those units. The known issues give the state of every other unit.
 
 Verification status: 104 top-level tests (nine of them the random soak on
 fixed seeds, five of those with Host RX ready 5% to 55% of the time, and 43
-written rule by rule from the specification), 57 filter unit tests, the
+written rule by rule from the specification), 67 filter unit tests, the
 register unit test and its clock gate test, the parser unit test (fragments, extension headers and the
 SYN-ACK's kept sum), the SYN-ACK builder's
 elaboration check and the state budget test run in `make test`, the
@@ -250,13 +250,14 @@ same edge. The testbench now drops it one edge later.
 
 | Item | Reason |
 |---|---|
-| Layout of seven units | Only the cookie engine and the TX arbiter pass `make pnr`. The flow hasher was started three times and stopped each time in the first iteration of detailed routing for lack of memory on a machine shared with the test suite and other jobs (9.9 GB at 10% with 6 threads, 6.6 GB at about 15% with 4 threads, and 9.2 GB at 20% with 4 threads on a die shrunk to 60% utilization), so none of them counts as an attempt. Its global routing met setup at WC (+1,243.7 ps at 40% utilization, +1,262.5 ps at 60%) without overflow. The verdict was stopped in the first iteration of detailed routing (30%, 815 violations, 9.2 GB) for lack of time, after global routing had met setup at WC (+184.3 ps). The host unit was stopped at 30% of the first iteration of detailed routing (563 violations, 10.6 GB after 2.5 minutes) to free memory for the test suite. These three ran on RTL older than this revision's. The parser, the register unit and the SYN-ACK builder were not run on this revision, and the filter's run is described in the next row. The register unit's layout therefore does not yet show its gated clock branches routed; a clock tree run of the stock flow on the unit alone (not `make pnr`) built one subtree under each of its gated nets, with the gate enables at +1,004.4 ps setup and +113.6 ps hold at WC. What limits these runs is the detailed router's pin access and its memory, which the design notes' layout section describes. |
-| Filter layout and arbitration | The filter's memory side was redesigned so that every RAM macro input is driven straight from a flop of its own bank (all 2,160 driven pins, checked on the netlist) and read data is registered once. `make synth-timing` on the filter alone gives +702.2 ps on flop data pins at WC before placement, but the longest path from an engine to a bank's input registers is still 1.08 ns through about 14 gates and 10 buffers, the grants are decided in the cycle before the bank registers from engine state rather than from a registered request stage, and the lookup's bucket pair is not taken early from the hasher. One `make pnr` run of the filter on this revision (658 um die, 48 tiles) met setup at WC after detailed placement (+8.1 ps, where release 1.0 missed by 349.6 ps), after clock tree synthesis and repair (+0.5 ps) and after global routing and repair (+51.0 ps, no negative slack), and was stopped at the start of detailed routing for lack of time, so it is not an attempt and hold and the routed figures are not known. Its hold repair put buffers between some write-data registers and the RAM pins. A keep attribute on the banks' write-data registers, which stops synthesis from merging the 16 sets into one, still sits in the RTL instead of in the synthesis scripts. |
-| Relocation proof on the final filter | The CI filter jobs passed on the filter RTL of this revision with a change since taken out, and the no-false-negative k-induction across relocation chains (`make formal-deep`) passed at length 10 on the redesigned filter before its last change (a repeated lookup that misses once a flush has started). The deep jobs were not run on the final filter. The model has one bucket pair and two fixed fingerprints, as `formal/README.rst` describes. |
+| Layout of six units | The cookie engine, the TX arbiter and the SYN-ACK builder pass `make pnr`. What limits the others is the detailed router's memory, which grows through its first iteration whatever the die size or thread count (the design notes' layout section gives the runs): the SYN-ACK builder, with 12,456 cells on a 155 um die, peaked at 10.5 GB. On this revision the parser ran to global routing (130 um die, no overflow, WC setup +218.7 ps) and its detailed routing was stopped at 10% of the first iteration (3.9 GB) to leave memory for the test suite, so it is not an attempt. The flow hasher, the verdict and the host unit were each stopped in the first iteration of detailed routing on older RTL for lack of memory or time, none of them an attempt: the hasher's global routing met setup at WC (+1,243.7 ps at 40% utilization), and the verdict's (+184.3 ps). The register unit was not run, so its gated clock branches have not been routed; a clock tree run of the stock flow on the unit alone (not `make pnr`) built one subtree under each gated net, with the gate enables at +1,004.4 ps setup and +113.6 ps hold at WC. |
+| Filter layout | Two `make pnr` runs of the filter (660 um die, 48 tiles) met timing through global routing and could not be routed in detail on a machine of 24 GB. On this revision's RTL the run met setup at WC after global routing and repair by +10.9 ps with hold at +0.3 ps on estimated parasitics, 5.6% of the routing resource used and no overflow. The run on the previous filter RTL (+15.9 ps at the same stage) reached 18.3 GB before 10% of the first iteration of detailed routing, growing about 1 GB every 30 seconds, and was stopped. Routed slack, hold at BC and router DRC are therefore unknown. Every RAM macro input is driven straight from a flop of its own bank and read data is registered once. The grants are decided in the cycle before the bank registers from engine state rather than from a registered request stage, and the lookup's bucket pair is not taken early from the hasher. A keep attribute on the banks' write-data registers, which stops synthesis from merging the 16 sets into one, still sits in the RTL instead of in the synthesis scripts. |
+| Relocation proofs at reduced size | The filter proofs of `make formal` and `make formal-deep` pass on this revision's filter, the k-induction across relocation chains included, but the model has one bucket pair and two fixed fingerprints, and the insert bound is proved to depth 50 only, which covers the first chain after reset (`formal/README.rst`). An insert into the other bucket of the word a starting insert wrote is covered by `filter_insert_sibling_chain` in simulation, not by the induction. |
 | Maintenance held by lookups | A relocation move or a command waits while lookups hold its bank. The specification bounds the wait by the longest run N of consecutive frame starts on MAC RX (a move takes at most 6 + 2N cycles). The block accepts a one-beat frame in every cycle for as long as the MAC sends them, which is above line rate, and during such a run two flows that read a common bank hold off maintenance on it until the run ends. The command rate of the requirements rests on the average command time, not on the completion bound of 364 cycles at N = 1. |
+| Insert held off by a chain under lookup runs | An insert never waits for a chain to end, and without lookups the chain holds its reads off at most two cycles at a time. Under runs of one-beat frames, though, the chain's read and write requests can take every cycle the lookups leave free, because a move requests both bank groups in the cycle it decides and the command engine gives way to the chain's requests. `filter_insert_chain_holdoff_phase` measured inserts at full size that waited at most 11, 13 and 15 cycles with runs of N = 1, 2 and 3 lookups, and 330 and 205 cycles with N = 4 and 5, against own reads of 6N + 30 (54 and 60). Every wait stays within the command bound of the specification (628 and 716), which is what the test checks. Giving a command that the chain has refused the next free cycle would end this, at some cost to the move bound. |
 | Gate-level flops from Liberty | `make gl-top` simulates flops from the platform's Liberty functions, because Verilator misorders the platform's UDP flop models, and its clock-gate cell from the latch model in `dv/gl/asap7_icg.v`, because Yosys does not read the cell's state table. Only `make gl` (one frame, Icarus) runs the platform's own models of both. |
 | Soak and the host FIFO's admission cycle | The reference model does not apply the specification's admission rule (cycle 60 of the frame, counting the beats written and taken before it) directly. It keeps every pair of offsets (writes 0 to 3 cycles early, takes 3 early to 4 late) that no admitted or surely host-dropped frame has ruled out, and decides every other frame with the pairs left. In the four heavy-backpressure soaks the pairs narrow to the specification's one in the first segment whose backpressure fills the FIFO, and no frame is left open by its admission. A soak fails if one is. The residual weakness is in the frames checked before the pairs narrow: one that can only have been forwarded and is missing is taken as a host drop and rules out the pairs that gave it room, so a wrong verdict drop of it is caught only when a later admission contradicts the pairs it left. Frames without room whose verdict the specification leaves open (a lookup racing an insert of its flow) are still settled by the counters at each quiet point, each to one of its own legal outcomes. |
 | `top_key_write_while_armed` | The test writes two cookie key words while an earlier key is armed and expects the rollover to load the armed key whole. The specification has software wait for the armed bit in `STATUS` to clear and says that the rollover loads the shadow as it stands, which the block does. The test is to be brought in line with the specification. |
 | SYN-ACK TCP checksum | The requirements ask for checksums updated incrementally. The IPv4 header checksum is, but the TCP checksum is formed from the parser's sum of the words the SYN-ACK keeps and the sum of the words the builder writes, not updated from the SYN's own checksum. An update from the SYN's checksum needs the sum of the SYN's payload, known only at TLAST, carried to the builder through the 53-stage status line (about 850 more flops), and a masked payload sum beside the segment sum, so it would cost more cells than the kept-word sum. The design notes give the reasoning. The field equals a full recomputation. |
 | Clock gates open in reset | The scan-enable pin of every clock gate is tied to the inverted reset, so gated clocks run while `rst_n` is low. Without it a two-state simulation that starts in reset never clocks the gated flops. It costs the reset net about 105 more gate pins. |
-| Release | This revision keeps the version register at 0x00010000 (release 1.0), because layout does not yet pass on every unit. It has every feature of the specification, and no test fails except `top_key_write_while_armed` and `filter_insert_meets_chain_*` above. It does not meet these figures or checks, each listed above: layout passes `make pnr` only on the cookie engine and the TX arbiter, the filter was not laid out, and the relocation induction is not proved on the final filter. |
+| Release | This revision keeps the version register at 0x00010000 (release 1.0), because layout does not yet pass on every unit. It has every feature of the specification, and no test fails except `top_key_write_while_armed` above. It does not meet these figures or checks, each listed above: layout passes `make pnr` only on the cookie engine, the TX arbiter and the SYN-ACK builder, and the filter's detailed routing does not fit in the memory of the machine. |
