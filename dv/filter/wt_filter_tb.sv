@@ -751,6 +751,14 @@ module wt_filter_tb #(
     return 1;
   endfunction
 
+  // lookups of these flows in runs of hold_run cycles, from the first of them
+  task automatic hold_lookups(flow_t flows[$], int run);
+    hold_flows = flows;
+    hold_run = run;
+    hold_count = 0;
+    hold_position = 0;
+  endtask
+
   task automatic fill_square(wt_square square);
     foreach (square.filler[k]) issue(OP_INSERT, square.filler[k], 1, STATUS_DONE);
     watched = square.filler;
@@ -2193,10 +2201,7 @@ module wt_filter_tb #(
         wait_idle();
         start_chain(square);
         wait_done();
-        hold_flows = absent;
-        hold_run = 0;
-        hold_count = 0;
-        hold_position = 0;
+        hold_lookups(absent, 0);
         lookup_mode = LOOKUP_HOLD;
         repeat (24) @(posedge clk);
 
@@ -2311,10 +2316,7 @@ module wt_filter_tb #(
         start_chain(square);
         wait_done();
         repeat (delay) @(posedge clk);
-        hold_flows = absent;
-        hold_run = 0;
-        hold_count = 0;
-        hold_position = 0;
+        hold_lookups(absent, 0);
         lookup_mode = LOOKUP_HOLD;
         repeat (24) @(posedge clk);
         taken = board.commands;
@@ -2390,10 +2392,7 @@ module wt_filter_tb #(
           lookup_mode = LOOKUP_NONE;
           foreach (square.filler[n]) issue(OP_INSERT, square.filler[n], 1, STATUS_DONE);
           wait_idle();
-          hold_flows = absent;
-          hold_run = 2;
-          hold_count = 0;
-          hold_position = 0;
+          hold_lookups(absent, 2);
           watched = all;
           if (mode == 1) lookup_mode = LOOKUP_HOLD;
           if (mode == 2) lookup_mode = LOOKUP_WATCHED;
@@ -2456,10 +2455,7 @@ module wt_filter_tb #(
       lookup_mode = LOOKUP_NONE;
       foreach (square.filler[n]) issue(OP_INSERT, square.filler[n], 1, STATUS_DONE);
       wait_idle();
-      hold_flows = near;
-      hold_run = 2;
-      hold_count = 0;
-      hold_position = 0;
+      hold_lookups(near, 2);
       if (mode == 1) lookup_mode = LOOKUP_HOLD;
       drain_begin_cycle = -1;
       drain_move_cycle = -1;
@@ -2512,10 +2508,7 @@ module wt_filter_tb #(
         wait_done();
 
         // the flow must miss from here on while the filter settles
-        hold_flows = '{target};
-        hold_run = 1;
-        hold_count = 0;
-        hold_position = 0;
+        hold_lookups('{target}, 1);
         lookup_mode = LOOKUP_HOLD;
         repeat (12 * CFG.max_relocations) @(posedge clk);
         hold_flows = near;
