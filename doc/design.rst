@@ -953,54 +953,123 @@ to 8,884 in ``make synth``, whose total on that change is 145,349.
 Layout
 ------
 
-``make pnr`` takes one unit at a time through the stock OpenROAD flow, all
-from the same ``syn/config.mk`` and ``syn/constraint.sdc``. The die is
-square and takes the largest of three sizes: the cells at the utilization
-set in ``syn/pnr.mk``, the RAM macros with their halos, or 0.15 um of edge
-for every port bit. Only the TX arbiter is sized by its ports. The figures
-below come from the synthesis step of ``make pnr`` on the RTL before the
-clock gates, the parser's kept sum and the SipHash chain module, which have
-since changed the parser and the verdict a little.
+``make pnr`` lays out the block one unit at a time through the stock
+OpenROAD flow, all from the same ``syn/config.mk`` and
+``syn/constraint.sdc``. By default it takes all nine units and fails if any
+of them fails, and ``make pnr PNR_UNITS=<module>`` runs and judges only the
+units named. The die is square and takes the largest of three sizes: the
+cells at the utilization set in ``syn/pnr.mk``, the RAM macros with their
+halos, or 0.15 um of edge for every port bit. Only the TX arbiter is sized
+by its ports. The figures below come from the synthesis step of ``make pnr``
+on this revision's RTL.
 
 .. list-table:: Die of each unit at 40% utilization
    :header-rows: 1
-   :widths: 40 15 15 15 15
+   :widths: 32 12 14 14 16 12
 
    * - Unit
      - Port bits
+     - Cells, macros excluded
      - Cell area (um2)
      - RAM macros
      - Core side (um)
    * - Flow hasher (``wt_flow_hash``)
      - 484
-     - 6,701
+     - 38,172
+     - 7,774
      - none
-     - 130
+     - 140
    * - Cookie engine (``wt_cookie``)
      - 743
-     - 3,002
+     - 21,723
+     - 3,627
      - none
-     - 87
+     - 96
    * - Parser and realigner (``wt_rx_parser``)
-     - 1,693
-     - 3,280
-     - 5
-     - 118
+     - 1,709
+     - 23,535
+     - 3,618
+     - 6 register files (64x64)
+     - 126
    * - Verdict (``wt_verdict``)
-     - 2,460
-     - 1,633
-     - 20
-     - 163
+     - 2,492
+     - 8,786
+     - 1,457
+     - 22 register files (64x64)
+     - 168
    * - Host unit (``wt_host_if``)
      - 1,701
+     - 5,821
      - 758
-     - 22
+     - 22 register files (128x64)
      - 176
    * - TX arbiter (``wt_tx_arbiter``)
      - 1,749
-     - 417
+     - 3,978
+     - 720
      - none
      - 66, set by the ports
+   * - Register unit (``wt_ctrl``)
+     - 1,091
+     - 24,743
+     - 4,439
+     - none
+     - 106
+   * - SYN-ACK builder (``wt_synack``)
+     - 1,492
+     - 12,439
+     - 1,460
+     - 17 register files (64x64)
+     - 151
+   * - Cuckoo filter (``wt_cuckoo_filter``)
+     - 203
+     - 22,961
+     - 2,135
+     - 48 RAMs (2048x39)
+     - 656
+
+The runs below used this revision's RTL. Global routing is given after
+its timing repair, with parasitics estimated from the global routes, and
+the memory is the largest that any step of the flow reached.
+
+.. list-table:: ``make pnr`` runs on this revision
+   :header-rows: 1
+   :widths: 22 26 30 10 12
+
+   * - Unit
+     - Global routing
+     - Detailed routing
+     - Peak memory
+     - Result
+   * - SYN-ACK builder
+     - 13.8% of the resource, no overflow, WC setup +598.4 ps
+     - 65 minutes with 2 threads, 7,641 violations after the first of
+       nine iterations and none after the last
+     - 10.9 GB
+     - pass
+   * - Parser and realigner
+     - 16.6% of the resource, no overflow, WC setup +218.7 ps
+     - not finished, with 4 threads: 10,289 violations after the first
+       iteration and 2,165 after the second
+     - 12.0 GB by the second iteration
+     - not finished
+   * - Register unit
+     - 18.1% of the resource, no overflow, WC setup +617.6 ps
+     - not finished: stopped at half of the first iteration (2,125
+       violations) to leave the memory to the parser's router
+     - 9.6 GB
+     - not finished
+   * - Cuckoo filter
+     - 5.6% of the resource, no overflow, WC setup +10.9 ps, hold
+       +0.3 ps
+     - not run, because the router needs more memory than the machine
+       has (below)
+     - 3.9 GB up to global routing
+     - not routed
+
+A routed unit is judged by ``syn/pnr_report.py`` on the final netlist with
+parasitics from the routed wires, and the README gives the slack of each at
+both corners.
 
 Where the router spends its time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1087,6 +1156,11 @@ with the times and memory read from the flow's logs.
        7.6 GB at 20% of the first iteration, so a smaller die does not
        bring the memory down. The run was stopped at 9.2 GB.
      - no
+   * - 2 router threads instead of 4, on the SYN-ACK builder
+     - The memory followed the same curve through the first iteration
+       (3.4 GB at 10% against 3.6 GB, 7.9 GB at 30% against 8.2 GB),
+       and the builder then routed to the end.
+     - no, the memory does not depend on the threads
 
 Neither the die nor the cell count explains the detailed router's memory.
 The verdict, with a third of the hasher's cells but a 163 um die for its
@@ -1102,4 +1176,20 @@ routed in seven iterations (4,239 violations after the first, then 579,
 299, 10, 3, 3 and 0) in 81 minutes with 3 threads, on the previous
 configuration. From these runs we expect the hasher to need about 10 GB
 free for the detailed router, and that much was not free while the other
-jobs ran.
+jobs ran. The SYN-ACK builder shows that the memory is not given back once
+the first iteration has ended. Its router held 9.4 GB at the end of that
+iteration, peaked at 10.9 GB in a later one and still held 9.9 GB at the
+end. The parser's router reached 12.0 GB in its second iteration and the
+register unit's 9.6 GB at half of its first, so a machine of 24 GB that
+also runs tests takes one detailed router at a time.
+
+The filter does not fit in the 24 GB of our machines. Its 48 RAMs set a
+die 660 um across, which the flow fills with 65,530 end caps and 9,803 tap
+cells, and global routing leaves it 1,615,601 um of wire against the
+builder's 277,974 um. On the filter RTL before its last change, with the
+same die and nearly the same global routing, the router reached 18.3 GB
+with 6 threads before a tenth of the first iteration, still growing by
+about 1 GB every 30 seconds, and was stopped when the machine ran out of
+memory. The filter on this revision's RTL was therefore taken only as far
+as global routing, where it meets setup at the slow corner with 10.9 ps
+to spare. Its detailed routing needs a larger machine.
