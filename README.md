@@ -203,7 +203,7 @@ propagated clocks and parasitics from the routed wires.
 | Parser and realigner (`wt_rx_parser`) | | | | | | | not finished |
 | Verdict (`wt_verdict`) | | | | | | | not finished |
 | Host unit (`wt_host_if`) | | | | | | | not finished |
-| Register unit (`wt_ctrl`) | | | | | | | not run |
+| Register unit (`wt_ctrl`) | | | | | | | not finished |
 | Cuckoo filter (`wt_cuckoo_filter`) | | | | | | | fails, detailed routing out of memory |
 
 The cookie engine ran on the RTL before the SipHash chain module, with the
@@ -250,7 +250,7 @@ same edge. The testbench now drops it one edge later.
 
 | Item | Reason |
 |---|---|
-| Layout of six units | The cookie engine, the TX arbiter and the SYN-ACK builder pass `make pnr`. What limits the others is the detailed router's memory, which grows through its first iteration whatever the die size or thread count (the design notes' layout section gives the runs): the SYN-ACK builder, with 12,456 cells on a 155 um die, peaked at 10.5 GB. On this revision the parser ran to global routing (130 um die, no overflow, WC setup +218.7 ps) and its detailed routing was stopped at 10% of the first iteration (3.9 GB) to leave memory for the test suite, so it is not an attempt. The flow hasher, the verdict and the host unit were each stopped in the first iteration of detailed routing on older RTL for lack of memory or time, none of them an attempt: the hasher's global routing met setup at WC (+1,243.7 ps at 40% utilization), and the verdict's (+184.3 ps). The register unit was not run, so its gated clock branches have not been routed; a clock tree run of the stock flow on the unit alone (not `make pnr`) built one subtree under each gated net, with the gate enables at +1,004.4 ps setup and +113.6 ps hold at WC. |
+| Layout of six units | The cookie engine, the TX arbiter and the SYN-ACK builder pass `make pnr`. What limits the others is the detailed router's memory, which grows through its first iteration whatever the die size or thread count (the design notes' layout section gives the runs): the SYN-ACK builder, with 12,456 cells on a 155 um die, peaked at 10.5 GB. On this revision's RTL the parser ran to global routing (130 um die, no overflow, WC setup +218.7 ps), and its detailed routing was not finished (1,866 violations after the third iteration, 12.0 GB). The flow hasher, the verdict and the host unit were each stopped in the first iteration of detailed routing on older RTL for lack of memory or time, none of them an attempt: the hasher's global routing met setup at WC (+1,243.7 ps at 40% utilization), and the verdict's (+184.3 ps). The register unit ran to global routing on this revision's RTL (110 um die, no overflow, WC setup +617.6 ps), so its gated clock branches went through clock tree synthesis, and its detailed routing was stopped at half of the first iteration (9.6 GB) to leave the memory to the parser's router, so it is not an attempt and its gated branches are not routed in detail. |
 | Filter layout | Two `make pnr` runs of the filter (660 um die, 48 tiles) met timing through global routing and could not be routed in detail on a machine of 24 GB. On this revision's RTL the run met setup at WC after global routing and repair by +10.9 ps with hold at +0.3 ps on estimated parasitics, 5.6% of the routing resource used and no overflow. The run on the previous filter RTL (+15.9 ps at the same stage) reached 18.3 GB before 10% of the first iteration of detailed routing, growing about 1 GB every 30 seconds, and was stopped. Routed slack, hold at BC and router DRC are therefore unknown. Every RAM macro input is driven straight from a flop of its own bank and read data is registered once. The grants are decided in the cycle before the bank registers from engine state rather than from a registered request stage, and the lookup's bucket pair is not taken early from the hasher. A keep attribute on the banks' write-data registers, which stops synthesis from merging the 16 sets into one, still sits in the RTL instead of in the synthesis scripts. |
 | Relocation proofs at reduced size | The filter proofs of `make formal` and `make formal-deep` pass on this revision's filter, the k-induction across relocation chains included, but the model has one bucket pair and two fixed fingerprints, and the insert bound is proved to depth 50 only, which covers the first chain after reset (`formal/README.rst`). An insert into the other bucket of the word a starting insert wrote is covered by `filter_insert_sibling_chain` in simulation, not by the induction. |
 | Maintenance held by lookups | A relocation move or a command waits while lookups hold its bank. The specification bounds the wait by the longest run N of consecutive frame starts on MAC RX (a move takes at most 6 + 2N cycles). The block accepts a one-beat frame in every cycle for as long as the MAC sends them, which is above line rate, and during such a run two flows that read a common bank hold off maintenance on it until the run ends. The command rate of the requirements rests on the average command time, not on the completion bound of 364 cycles at N = 1. |
