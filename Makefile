@@ -45,11 +45,13 @@ test: build-budget build-ctrl build-parser build-filter build-top
 	scripts/run_tests.py $(addprefix --list ,$(TEST_LISTS)) --results $(BUILD)/results \
 		--known dv/known_issues.txt
 
-# mutants: one-line faults of the table, each on a copy, against its test;
-# MUTANT_UNITS are the units whose rows run in CI
+# mutants: every row of the table on its own copy, against its test or proof
+# MUTANT_UNITS or MUTANT_ROWS (M09 M22, say) narrow a run to some rows, and CI leaves both empty
 MUTANT_UNITS ?=
+MUTANT_ROWS ?=
 mutants:
-	scripts/mutants.py run $(addprefix --list ,$(TEST_LISTS)) --units $(MUTANT_UNITS)
+	scripts/mutants.py run $(addprefix --list ,$(TEST_LISTS)) --units $(MUTANT_UNITS) \
+		--rows $(MUTANT_ROWS)
 
 include dv/top/top.mk
 include dv/filter/filter.mk
