@@ -14,6 +14,7 @@ import threading
 
 UNITS = ["parser", "hash", "filter", "verdict", "host", "tx", "ctrl"]
 TABLE = "dv/mutants/mutants.tsv"
+KNOWN = "dv/known_issues.txt"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 PROOF = "dv/mutants/proof"
 WAIVERS = "dv/mutants/waivers.txt"
@@ -103,7 +104,8 @@ def shuf(items, count, seed):
     if count <= 0 or not items:
         return []
     text = "\n".join("%d" % index for index in range(len(items)))
-    source = "/tmp/wt_mutant_seed_%d" % seed
+    os.makedirs("build", exist_ok=True)
+    source = os.path.join("build", "mutant_seed_%d" % seed)
     with open(source, "wb") as handle:
         handle.write((str(seed) * 4096).encode())
     picked = subprocess.run(["shuf", "-n", str(count), "--random-source=" + source],
@@ -329,6 +331,16 @@ def warm(rows, work, make_jobs, lists):
     shutil.rmtree(os.path.join(root, "build"), ignore_errors=True)
 
 
+def known_failures():
+    names = set()
+    if os.path.exists(KNOWN):
+        with open(KNOWN) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    names.add(line.split()[0])
+    return names
+
+
 def run_test(row, root, args):
     """Build the row's test in its copy and run it; returns the state and the log."""
     if row["test"] == "formal_sim":
@@ -345,6 +357,9 @@ def run_test(row, root, args):
     command = test_command(row["test"], args.lists)
     if command is None:
         return "no such test", ""
+    # a test that fails on the product would kill every fault
+    if row["test"] in known_failures():
+        return "test is a known failure", ""
     build = ["make", "-C", root, "BUILD=build", "JOBS=%d" % args.jobs, binary_of(command)]
     code, out, err = run_limited(build, limit=BUILD_LIMIT)
     log = out + err
