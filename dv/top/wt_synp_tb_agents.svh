@@ -218,8 +218,26 @@ always @(posedge clk) begin
   if (!rst_n) begin
     tx_bytes = {};
   end else if (mac_tx_tvalid && mac_tx_tready) begin
+    automatic bit gap = 0;
     last_activity = cycle;
-    for (int i = 0; i < KEEP_W; i++) if (mac_tx_tkeep[i]) tx_bytes.push_back(mac_tx_tdata[8*i+:8]);
+    for (int i = 0; i < KEEP_W; i++) begin
+      if (mac_tx_tkeep[i]) begin
+        if (gap) tb_error("MAC TX tkeep is not contiguous");
+        tx_bytes.push_back(mac_tx_tdata[8*i+:8]);
+      end else begin
+        gap = 1;
+      end
+    end
+
+    // beats are packed
+    if (!mac_tx_tlast && mac_tx_tkeep != '1) begin
+      tb_error($sformatf(
+               "MAC TX beat before TLAST is not full at cycle %0d, tkeep %016x", cycle, mac_tx_tkeep
+               ));
+    end
+    if (mac_tx_tlast && !mac_tx_tkeep[0]) begin
+      tb_error($sformatf("MAC TX TLAST beat keeps no byte 0 at cycle %0d", cycle));
+    end
     if (mac_tx_tlast) begin
       tx_frame_done(tx_bytes);
       tx_bytes = {};
