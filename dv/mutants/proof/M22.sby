@@ -9,22 +9,22 @@ timeout 600
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions gold/wt_synp_pkg.sv gold/common/wt_ram_1r1w.sv gold/host/wt_host_fifo.sv M22_fifo.sv --top M22_fifo
-hierarchy -top M22_fifo
+read_slang --ignore-assertions gold/wt_synp_pkg.sv gold/common/wt_ram_1r1w.sv gold/host/wt_host_fifo.sv M22_fifo.sv --top wt_m22_fifo
+hierarchy -top wt_m22_fifo
 proc
 flatten
-rename M22_fifo M22_gold
+rename wt_m22_fifo wt_m22_gold
 design -stash gold
-read_slang --ignore-assertions gate/wt_synp_pkg.sv gate/common/wt_ram_1r1w.sv gate/host/wt_host_fifo.sv M22_fifo.sv --top M22_fifo
-hierarchy -top M22_fifo
+read_slang --ignore-assertions gate/wt_synp_pkg.sv gate/common/wt_ram_1r1w.sv gate/host/wt_host_fifo.sv M22_fifo.sv --top wt_m22_fifo
+hierarchy -top wt_m22_fifo
 proc
 flatten
-rename M22_fifo M22_gate
+rename wt_m22_fifo wt_m22_gate
 design -stash gate
-design -copy-from gold -as M22_gold M22_gold
-design -copy-from gate -as M22_gate M22_gate
-read_slang -D FORMAL gold/wt_synp_pkg.sv M22_miter.sv --top M22_miter
-prep -top M22_miter
+design -copy-from gold -as wt_m22_gold wt_m22_gold
+design -copy-from gate -as wt_m22_gate wt_m22_gate
+read_slang -D FORMAL gold/wt_synp_pkg.sv M22_miter.sv --top wt_m22_miter
+prep -top wt_m22_miter
 
 [files]
 gold

@@ -4,7 +4,7 @@
 // later beats of an admitted frame do not depend on the depth. At four beats no
 // frame limit above 256 bytes is admitted, but the two copies differ only until
 // the first load, so the loaded values do not matter.
-module M22_fifo #(
+module wt_m22_fifo #(
     localparam int unsigned BEATS = 4,
     localparam wt_synp_pkg::wt_synp_cfg_t CFG = '{
         index_w: wt_synp_pkg::WT_CFG_SMALL.index_w,

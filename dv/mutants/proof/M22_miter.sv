@@ -1,5 +1,5 @@
 // Product and mutant copies of the four-beat host FIFO side by side on the same inputs
-module M22_miter (
+module wt_m22_miter (
     input logic                              clk,
     input logic                              rst_n,
     input logic                              fwd_valid,
@@ -37,7 +37,7 @@ module M22_miter (
   side_t gold;
   side_t gate;
 
-  M22_gold u_gold (
+  wt_m22_gold u_gold (
       .clk           (clk),
       .rst_n         (rst_n),
       .fwd_valid     (fwd_valid),
@@ -65,7 +65,7 @@ module M22_miter (
       .words         (gold.words)
   );
 
-  M22_gate u_gate (
+  wt_m22_gate u_gate (
       .clk           (clk),
       .rst_n         (rst_n),
       .fwd_valid     (fwd_valid),
