@@ -1,24 +1,27 @@
 // Four-beat wt_host_fifo with its write side brought out, read once from each copy of the RTL
-// The depth is the module's own host_fifo_beats. The fault changes only the reset
-// value of frame_cut_q, whose width, load at a frame's first beat and use by the
-// later beats of an admitted frame do not depend on the depth. At four beats no
-// frame limit above 256 bytes is admitted, but the two copies differ only until
-// the first load, so the loaded values do not matter.
+// The configuration is the product's with only host_fifo_beats set to four, so the
+// proof covers the four-beat instance. The fault changes only the reset value of
+// frame_cut_q, whose width, load at a frame's first beat and use by the later beats
+// of an open frame do not depend on the depth, which is why four beats stand for
+// 256 here. That step is argued, not checked by the tool. At four beats the room
+// check sees the frame limit's beat count cut to four bits, so long frames can be
+// admitted that 256 beats would refuse, but the two copies differ only until the
+// first load, so the loaded values do not matter.
 module wt_m22_fifo #(
     localparam int unsigned BEATS = 4,
     localparam wt_synp_pkg::wt_synp_cfg_t CFG = '{
-        index_w: wt_synp_pkg::WT_CFG_SMALL.index_w,
-        stash_entries: wt_synp_pkg::WT_CFG_SMALL.stash_entries,
-        max_relocations: wt_synp_pkg::WT_CFG_SMALL.max_relocations,
-        stash_drain_level: wt_synp_pkg::WT_CFG_SMALL.stash_drain_level,
-        pending_entries: wt_synp_pkg::WT_CFG_SMALL.pending_entries,
-        pending_clear_delay: wt_synp_pkg::WT_CFG_SMALL.pending_clear_delay,
-        fwd_latency: wt_synp_pkg::WT_CFG_SMALL.fwd_latency,
+        index_w: wt_synp_pkg::WT_CFG_FULL.index_w,
+        stash_entries: wt_synp_pkg::WT_CFG_FULL.stash_entries,
+        max_relocations: wt_synp_pkg::WT_CFG_FULL.max_relocations,
+        stash_drain_level: wt_synp_pkg::WT_CFG_FULL.stash_drain_level,
+        pending_entries: wt_synp_pkg::WT_CFG_FULL.pending_entries,
+        pending_clear_delay: wt_synp_pkg::WT_CFG_FULL.pending_clear_delay,
+        fwd_latency: wt_synp_pkg::WT_CFG_FULL.fwd_latency,
         host_fifo_beats: BEATS,
-        synack_queue_frames: wt_synp_pkg::WT_CFG_SMALL.synack_queue_frames,
-        htx_fifo_beats: wt_synp_pkg::WT_CFG_SMALL.htx_fifo_beats,
-        cmd_fifo_depth: wt_synp_pkg::WT_CFG_SMALL.cmd_fifo_depth,
-        cpl_fifo_depth: wt_synp_pkg::WT_CFG_SMALL.cpl_fifo_depth
+        synack_queue_frames: wt_synp_pkg::WT_CFG_FULL.synack_queue_frames,
+        htx_fifo_beats: wt_synp_pkg::WT_CFG_FULL.htx_fifo_beats,
+        cmd_fifo_depth: wt_synp_pkg::WT_CFG_FULL.cmd_fifo_depth,
+        cpl_fifo_depth: wt_synp_pkg::WT_CFG_FULL.cpl_fifo_depth
     },
     localparam int unsigned ENTRY_W = wt_synp_pkg::META_W - wt_synp_pkg::INDEX_W
         - wt_synp_pkg::FP_W + 1 + wt_synp_pkg::KEEP_W + wt_synp_pkg::DATA_W
