@@ -220,9 +220,13 @@ elaboration check and the state budget test run in `make test`, the
 simulations from random initial state. The reference model tells a frame
 dropped at the full host FIFO from one dropped by the verdict.
 The formal jobs of `make formal` and what each proves, unbounded or to which
-depth, are listed in `formal/README.rst`. The 30 rows of the mutant table
-run in `make mutants`: 28 are killed by the test each names, and two are
-waived as equivalent in `dv/mutants/waivers.txt`.
+depth, are listed in `formal/README.rst`. The 38 rows of the mutant table
+run in `make mutants`, which fails unless every row is decided: 35 are
+killed by the test each names, M09 and M22 are proved equivalent by the
+SymbiYosys jobs in `dv/mutants/proof/`, each of which also fails on a
+control fault, and M18 is waived as equivalent in `dv/mutants/waivers.txt`
+on an argument that no tool has checked. `dv/mutants/README.rst` gives the
+rows that left the table and came back.
 
 Three top-level tests check the filter's timing at the ports.
 `top_replay_holdoff` sends 3,000 one-beat frames in consecutive cycles,
