@@ -99,10 +99,12 @@ on PATH. `make test` alone runs the same tests on uninstrumented binaries.
 `make coverage` is `make test COVERAGE=1` followed by `make coverage-check`,
 and `dv/coverage/README.rst` has the details. `make mutants` applies every
 row of the mutant table to a copy and runs its test. A clean-clone
-`.ci/run` of this revision took 42 minutes on an 8-core machine that was
-also running proofs and single tests, most of it in the instrumented test
-pass, whose longest tests were `top_measure_command_wait` (13 minutes),
-`top_measure_flood` (6 minutes) and `top_measure_fill_fp` (4 minutes).
+`.ci/run` of this revision took 72 minutes on an 8-core machine that was
+also running a proof and, for its first 25 minutes, another mutant run.
+About 35 minutes went to the instrumented test pass, whose longest tests
+were `top_measure_command_wait` (16 minutes), `top_measure_flood`
+(8 minutes) and `top_measure_fill_fp` (5 minutes), and 27 minutes to
+`make mutants`.
 
 `make synth` needs the OpenROAD flow in `$FLOW_HOME`. It synthesizes the
 block as one flat netlist, the way it goes to layout, and its count of
