@@ -98,7 +98,7 @@ make lint elab formal test COVERAGE=1 coverage-check mutants
 on PATH. `make test` alone runs the same tests on uninstrumented binaries.
 `make coverage` is `make test COVERAGE=1` followed by `make coverage-check`,
 and `dv/coverage/README.rst` has the details. `make mutants` applies every
-row of the mutant table to a copy and runs its test. A clean-clone
+row of the mutant table to a copy and runs its test or its proof. A clean-clone
 `.ci/run` of this revision took 72 minutes on an 8-core machine that was
 also running a proof and, for its first 25 minutes, another mutant run.
 About 35 minutes went to the instrumented test pass, whose longest tests
